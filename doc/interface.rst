@@ -1,0 +1,227 @@
+==============================================================================
+Sardonyx-FEC interface specification
+==============================================================================
+
+1 Overview
+==========
+
+sx_top holds one OTU4 transmit path and one receive path on one clock. The
+transmit path inserts FAS and MFAS and the enhanced-FEC parity of the code
+definition. The receive path finds the frame, decodes each superframe with
+ITERATIONS iterations of horizontal and slope decoding and delivers the
+corrected words. Both paths delay every word by a constant and never apply
+backpressure.
+
+2 Parameters
+============
+
+The top parameters are listed below.
+
+============  =======  ======  ====================================================
+Parameter     Default  Range   Meaning
+============  =======  ======  ====================================================
+ITERATIONS    4        2 to 6  full iterations (two half-iterations each)
+DEC_ENGINES   4        2 to 8  syndrome words decoded per cycle
+============  =======  ======  ====================================================
+
+A pair is legal when 2·ITERATIONS·SX_HALF + SX_SCAN_CYCLES ≤ 1,880 cycles,
+with SX_HALF = ⌈512/DEC_ENGINES⌉ + 64 and SX_SCAN_CYCLES = 48. An illegal
+pair stops elaboration. The legal pairs are given in the README.
+
+3 Ports
+=======
+
+All ports are synchronous to the rising edge of clk, apart from rst_n.
+
+=============  ===  =====  =========================================================
+Port           Dir  Width  Meaning
+=============  ===  =====  =========================================================
+clk            in   1      clock, 533.3 MHz nominal
+rst_n          in   1      asynchronous reset, active low
+line_rx_data   in   256    received OTU word at any byte offset, bit 255 first
+line_rx_valid  in   1      line_rx_data holds a word
+sys_rx_data    out  256    decoded, aligned OTU word
+sys_rx_valid   out  1      sys_rx_data holds a word
+sys_rx_sof     out  1      first word of a frame within a superframe
+sys_tx_data    in   256    aligned OTU word to encode
+sys_tx_valid   in   1      sys_tx_data holds a word
+sys_tx_sof     in   1      first word of a frame
+line_tx_data   out  256    encoded OTU word
+line_tx_valid  out  1      line_tx_data holds a word
+psel           in   1      APB select
+penable        in   1      APB enable
+pwrite         in   1      APB write
+paddr          in   12     APB byte address
+pwdata         in   32     APB write data
+prdata         out  32     APB read data
+pready         out  1      APB ready, always high
+pslverr        out  1      APB error, on unmapped addresses
+=============  ===  =====  =========================================================
+
+4 Timing
+========
+
+4.1 Latency
+-----------
+
+Latency is counted in rising edges. A word sampled on line_rx at edge n is
+sampled by the system side on sys_rx at edge n + D, and a word sampled on
+sys_tx at edge n is sampled on line_tx at edge n + D_enc. The valid outputs
+are the valid inputs delayed by exactly D and D_enc edges, for every input
+from the end of reset on.
+
+=========  =====  ==========================================================
+Constant   Value  Derivation
+=========  =====  ==========================================================
+D          4,800  at least SF_MAX (2,550) + syndrome tail (160) + schedule
+                  budget (1,880) + one macro of read-out margin (64) +
+                  aligner latency (2) = 4,656, at most the data buffer
+                  (6,144 words) less the pair skips of three superframes
+                  (3 × 135) and one pair (128) = 5,611
+D_enc      3,328  at least SF_MAX (2,550) + encoder tail (160) + solve and
+                  parity (576) + margin (64) − lead of the first FEC field
+                  (119 words) + framer latency (1) = 3,232, at most the delay
+                  buffer (4,096 words) less one macro (256) = 3,840
+=========  =====  ==========================================================
+
+D is 9.0 µs at 533.3 MHz, below the 14.0 µs limit.
+
+4.2 Valid patterns
+------------------
+
+Any valid pattern is accepted on both inputs. Decoding and encoding are
+defined when the 2,040 words of every superframe arrive within SF_MAX =
+2,550 cycles of its first word (a mean valid duty of 80 % or more). The
+nominal gearbox pattern is 9 valid cycles in every 11 (81.8 %). The
+maximal gapping used by the tests is 2,040 valid cycles followed by 510
+idle cycles, and 4 valid cycles in every 5. A superframe that takes longer
+than SF_MAX still leaves at D, and the half-iterations that cannot finish
+before its read-out deadline are skipped and counted.
+
+4.3 Reset
+---------
+
+rst_n clears every control register, counter and delay line at once. Its
+release passes through a synchronizer of SX_RST_SYNC_DEPTH = 2 stages. When
+rst_n is sampled high at edge E0, the first edge at which any input is
+accepted is E0 + 2 (the end of reset). Inputs sampled before the end of
+reset are ignored, APB transfers are not accepted before it, and the
+outputs hold valid low and prdata zero. Output valid equals input valid
+delayed by D (or D_enc) for every input accepted from the end of reset on.
+Memory contents are never read before they are written again after reset.
+The block has one clock and one reset domain.
+
+5 Receive path
+==============
+
+5.1 Frame alignment
+-------------------
+
+The aligner searches for the FAS (F6F6F6282828 hex) at all 32 byte offsets
+of each word pair. While out of frame (OOF), the in-frame state is entered
+after two FAS found 510 words apart at the same offset. In frame, the FAS
+is checked only at its expected position: a FAS with 6 or more of its 48
+bits wrong is badly errored, and OOF is declared after 5 consecutive
+badly errored FAS. Loss of frame (LOF) is declared when OOF persists for
+LOF_FRAMES frame periods (510 valid words each, register LOF_FRAMES) and
+cleared after in-frame persists for the same count.
+
+The realigned word for line word k is bytes o to o+31 of the 64-byte pair
+(word k−1, word k), word k−1 first, where o is the offset in force. A FAS
+that starts at byte o of word k−1 is found in that pair, so the realigned
+word k is the first word of its frame. The offset is 0 after reset and
+takes a new value at the word whose pair completes the second FAS of the
+search, and that word leaves with sof. Output word k is driven
+SX_ALN_RX_LAT edges after line word k inside the block, and D counts it.
+
+The MFAS byte (the seventh byte of the frame) locks after two consecutive
+frames in sequence. With lock, a flywheel counter predicts the MFAS, and
+lock is lost after 5 consecutive mismatches. A superframe starts at the
+frame whose flywheel MFAS[1:0] is 0, while in frame with lock, and only
+when no superframe is in progress.
+
+5.2 Slips and flushes
+---------------------
+
+A slip is a badly errored FAS at the expected position while in frame. The
+pattern at another offset is not a slip and is looked for only when out of
+frame, so a FAS pattern in the payload has no effect while in frame.
+
+Superframe n is decoded only when the FAS checks of its frames 1 to 3 and
+of frame 0 of n+1 are not badly errored and the aligner stays in frame with
+MFAS lock up to that last check. Otherwise superframe n is flushed: it
+passes at D uncorrected and is counted in CNT_FLUSHED. The decision is
+taken with the first word after the last word of n. Words outside any
+superframe pass at D uncorrected with sys_rx_sof low.
+
+5.3 Decoding
+------------
+
+Every decoded superframe runs the schedule of the code definition. A
+correction that would not complete before its half-iteration deadline, or
+that finds its queue full, is refused and counted in CNT_DROPPED. It then
+touches neither the data nor the syndromes. A half-iteration that cannot
+end before the read-out deadline of its superframe is skipped and counted
+in CNT_SKIPPED. With RX_BYPASS captured at a superframe start, that
+superframe is not decoded and passes uncorrected.
+
+6 Transmit path
+===============
+
+The first sys_tx_sof after reset starts the transmit framer. The framer
+counts 510 words a frame, inserts the FAS into bytes 1 to 6 and its MFAS
+counter into byte 7 of each frame, and starts a superframe at every frame
+whose MFAS[1:0] is 0. A sys_tx_sof on any word other than the expected
+first word of a frame is ignored and sets the TX_SOF alarm. Words before
+the first sys_tx_sof pass unchanged.
+
+Every superframe leaves with its FEC fields set to the parity of the code
+definition when TX_FEC_EN was set at its start, or to zero otherwise.
+
+7 Registers
+===========
+
+Registers are 32 bits wide at word-aligned byte addresses. Unused bits read
+zero. The map is given in the following table (RO read-only, RW read and
+write, W1C write one to clear, RC read-only counter cleared by a write).
+
+=======  ============  ====  ============  ==================================================
+Address  Name          Type  Reset         Content
+=======  ============  ====  ============  ==================================================
+0x000    ID            RO    0x53584643    block identifier
+0x004    CONFIG        RO    parameters    [3:0] ITERATIONS, [7:4] DEC_ENGINES
+0x008    CTRL          RW    0x00000001    [0] TX_FEC_EN, [1] RX_BYPASS
+0x00C    LOF_FRAMES    RW    0x00000A09    [15:0] frames of OOF before LOF (2,569, 3 ms)
+0x010    STATUS        RO    0x00000001    [0] OOF, [1] LOF, [2] MFAS_LOCK, [3] TX_FRAMED
+0x014    ALARM         W1C   0x00000000    sticky: [0] OOF, [1] LOF, [2] LOM, [3] SLIP,
+                                           [4] FLUSH, [5] TX_SOF, [6] DROP, [7] SKIP,
+                                           [8] UNCORR
+0x020    CNT_H_ONES    RC    0             corrected bits received as one, horizontal
+0x024    CNT_H_ZEROS   RC    0             corrected bits received as zero, horizontal
+0x028    CNT_S_ONES    RC    0             corrected bits received as one, slope
+0x02C    CNT_S_ZEROS   RC    0             corrected bits received as zero, slope
+0x030    CNT_H_UNCORR  RC    0             horizontal rows nonzero at the final scan
+0x034    CNT_S_UNCORR  RC    0             slope rows nonzero at the final scan
+0x038    CNT_DROPPED   RC    0             refused corrections
+0x03C    CNT_SKIPPED   RC    0             skipped half-iterations
+0x040    CNT_FLUSHED   RC    0             flushed superframes
+0x044    CNT_DECODED   RC    0             superframes decoded
+=======  ============  ====  ============  ==================================================
+
+Counters saturate at 0xFFFFFFFF. A bit is counted by the old value it held
+when its flip was applied, so a bit flipped twice counts twice.
+
+7.1 Requests that meet
+----------------------
+
+The outcome of requests that meet in one cycle is fixed as follows.
+
+* CTRL is captured at the first word of each superframe of its direction.
+  A write that completes at the same edge is not seen by that superframe.
+* A counter read in the cycle of an increment returns the value before the
+  increment.
+* A counter write in the cycle of an increment clears the counter and keeps
+  that cycle's increment.
+* An ALARM write that clears a bit in the cycle the bit is set leaves it set.
+* An APB transfer is accepted in its access phase (psel and penable high),
+  and read data are those of that edge.

@@ -1,0 +1,192 @@
+==============================================================================
+Sardonyx-FEC microarchitecture
+==============================================================================
+
+1 Units and data flow
+=====================
+
+The receive path is sx_aln_rx, then sx_ilv (receive instance) and sx_syn,
+which accumulate the syndromes of each superframe, sx_itr with its
+DEC_ENGINES sx_bdc engines, which runs the iteration schedule, and sx_dat,
+which delays every word by a constant and applies the bit flips. The
+transmit path is sx_aln_tx and sx_enc, which holds its own sx_ilv and sx_syn
+in remainder mode. sx_csr holds the registers and counters. Every unit runs
+on the one clock and the synchronized active-low reset ``rst_sync_n``.
+
+Geometry, field and timing constants are in ``rtl/include/sx_geom.vh``,
+``sx_field.vh`` and ``sx_params.vh``. Constant tables are generated into
+``rtl/tables/`` by ``scripts/gen_tables.py``. Signals are prefixed with the
+unit that drives them.
+
+2 Common conventions
+====================
+
+A matrix constant M of R output bits by C input bits is a localparam
+[R*C-1:0], where out[k] = ^(M[C*k +: C] & in). Bit k of a polynomial word
+is the coefficient of x^k. Row numbers, column numbers and positions follow
+the code definition. Multi-lane buses pack lane k at [W*k +: W].
+
+3 sx_aln_rx
+===========
+
+The receive aligner turns line words at any byte offset into aligned words,
+one for each line word, exactly SX_ALN_RX_LAT cycles later. Its outputs are
+listed in the following table.
+
+=====================  =====  ================================================
+Signal                 Width  Meaning
+=====================  =====  ================================================
+aln_rx_valid           1      line_rx_valid delayed by SX_ALN_RX_LAT
+aln_rx_data            256    realigned word
+aln_rx_sof             1      first word of a frame, while in frame
+aln_rx_sfs             1      first word of a superframe
+aln_rx_sf_end          1      decision for the superframe that just ended
+aln_rx_sf_ok           1      the superframe may be decoded
+aln_rx_oof             1      out of frame (level)
+aln_rx_lof             1      loss of frame (level)
+aln_rx_mfas_lock       1      multiframe locked (level)
+aln_rx_slip            1      pulse, a slip was detected
+=====================  =====  ================================================
+
+A superframe is always exactly 2,040 valid words and superframes never
+overlap. aln_rx_sf_end is asserted with the first valid word after the
+2,040th word of each superframe, whatever the state of the aligner, so it
+may coincide with the aln_rx_sfs of the next superframe. The aligner never
+asserts aln_rx_sfs while a superframe is in progress.
+
+4 sx_ilv
+========
+
+The interleaver (parameter TX = 0 receive, 1 transmit) takes aligned words
+and gives the syndrome lanes one 32 by 32 sub-block every two cycles.
+
+Inputs are ilv_in_valid, ilv_in_data[255:0], ilv_in_sfs, ilv_in_sf_end and
+ilv_in_sf_ok (the aln_rx or aln_tx outputs). Outputs are listed in the
+following table.
+
+=====================  =====  ================================================
+Signal                 Width  Meaning
+=====================  =====  ================================================
+ilv_seg_valid          1      one cycle of segments
+ilv_seg_set            1      syndrome set of the superframe
+ilv_seg_group          5      column group g, 31 first, 0 last
+ilv_seg_first          1      first cycle of the superframe (group 31)
+ilv_seg_last           1      last cycle of the superframe (group 0)
+ilv_seg_hor_row        9      first of the 16 horizontal rows
+ilv_seg_hor_data       512    lane k: row hor_row+k, bit j = column 32g+j
+ilv_seg_slp_row        9      first of the 16 slope rows
+ilv_seg_slp_data       512    lane k: slope row slp_row+k, bit j = column 32g+j
+ilv_sf_start           1      pulse, a superframe was opened
+ilv_sf_set             1      set given to the opened superframe
+=====================  =====  ================================================
+
+Rows hor_row to hor_row+15 always fall in 16 different banks (bank = row
+mod 16), and so do the slope rows. Each group is presented in 32 cycles,
+every row of both codes once. The receive instance stores the FEC fields
+and presents groups 1 and 0 after group 2. The transmit instance presents
+groups 1 and 0 as zeros. Fill columns 1020 to 1023 are presented as zeros.
+
+A set passes to the next superframe only when the superframe that held it
+ended with aln_rx_sf_ok. The set rule is applied at ilv_in_sfs, with the
+decision that arrives in the same cycle.
+
+5 sx_syn
+========
+
+sx_syn (parameter MODE = 0 syndrome, 1 remainder) holds two sets of 2 × 512
+words of 32 bits in 64 banks (set, code, bank = row mod 16), each a
+32-word 1R1W RAM behind ``sx_ram_2p``.
+
+Horner port. Every ilv cycle reads the 32 rows it names in the set it
+names, applies S ← STEP(S) ⊕ SEG(segment) and writes them back (group 31
+starts from zero). Syndrome mode gives the words of the code definition.
+Remainder mode gives pH and pS. syn_done (with syn_done_set) pulses once
+when the last row of a superframe is written.
+
+Iteration ports (syndrome mode only). All take the set in itr_set and
+act on bank k of the code named per port.
+
+============================  =====================================================
+Port                          Behaviour
+============================  =====================================================
+read (own and scan)           per bank: valid, row, code → data SX_SYN_RD_LAT later
+write-back                    per bank: valid, row, code, data (full word)
+cross update                  per bank: valid, row, code, delta. Read-modify-write
+                              with bypass, so back-to-back updates of one row add
+============================  =====================================================
+
+A read and a write of one row of one bank in one cycle return the old word.
+
+6 sx_bdc
+========
+
+One syndrome word in per cycle and one result out exactly SX_BDC_LAT cycles
+later.
+
+=====================  =====  ================================================
+Signal                 Width  Meaning
+=====================  =====  ================================================
+bdc_in_valid           1      word present
+bdc_in_code            1      0 horizontal, 1 slope
+bdc_in_syn             32     syndrome word
+bdc_in_tag             TAG_W  passed through
+bdc_out_valid          1      result present
+bdc_out_tag            TAG_W
+bdc_out_code           1
+bdc_out_fail           1      word fails, no correction
+bdc_out_cnt            2      number of corrections (0 on fail)
+bdc_out_pos            3×10   column J of each correction
+bdc_out_own            3×32   syndrome contribution to the own row
+bdc_out_cross          3×32   contribution to the crossing row of the other code
+=====================  =====  ================================================
+
+Slots 0 to cnt−1 are valid, in increasing column order.
+
+7 sx_itr
+========
+
+sx_itr runs the schedule on the set whose superframe completed with
+aln_rx_sf_ok, starting when syn_done pulses. Every half-iteration lasts
+SX_HALF cycles (⌈512/DEC_ENGINES⌉ read cycles plus SX_HALF_DRAIN), and the
+final scan SX_SCAN_CYCLES. Every correction is mapped to its data address
+(word of the superframe and bit) and to its crossing row. Admission is the
+only drop point.
+
+Outputs to sx_dat are up to 3·DEC_ENGINES flips a cycle, each (valid,
+superframe base pair, word 0 to 2039, bit 0 to 255, code). sx_dat returns
+its per-macro queue occupancy a cycle late.
+
+8 sx_dat
+========
+
+sx_dat writes every valid aligned word into a circular buffer of 6,144
+words and reads it out exactly SX_DAT_DELAY cycles later. The buffer is 48
+pairs of 64 by 256 single-port macros. Address a (0 to 6143) is in macro
+2·⌊a/128⌋ + (a mod 2), row ⌊(a mod 128)/2⌋, so consecutive words alternate
+between the two macros of a pair and a write that meets a read on one macro
+completes one cycle later from a one-word write buffer.
+
+Every superframe starts on a pair boundary, and the pointer moves to the
+next pair boundary after the last word of a superframe, so the 16 pairs of
+a superframe hold no other word. The base pair of each superframe is
+reported to sx_itr. Word w of a superframe is at address base·128 + w.
+
+Flips go through a queue per macro (read, XOR, write). Each completed flip
+reports its code and the old value of the bit for the counters.
+
+9 sx_enc
+========
+
+sx_enc holds its own sx_ilv (TX = 1) and sx_syn (remainder mode), the psum
+step and the q solver (q = B·psum, one sub-block row group at a time over a
+rotating sub-block register, at most 512 cycles a superframe), P = pH +
+MH·q, two parity pages written by row and read by column, a circular delay
+buffer of 4,096 words in eight pairs of 256-word single-port macros with
+the same even and odd interleave and write buffer as sx_dat, and the FEC
+mux. Every word leaves exactly SX_ENC_DELAY cycles after it enters.
+
+10 sx_csr
+=========
+
+The APB slave, the control word captured per superframe, status, sticky
+alarms and the counters of the interface specification.

@@ -1,0 +1,49 @@
+// =============================================================================
+// sx_params.vh : timing budgets and latencies
+// =============================================================================
+
+// Clock and line
+localparam SX_SF_MAX_CYCLES  = 2550;
+localparam SX_SYN_TAIL       = 160;
+localparam SX_SCHED_BUDGET   = SX_SF_WORDS - SX_SYN_TAIL;
+
+// Reset
+localparam SX_RST_SYNC_DEPTH = 2;
+
+// Receive path latencies
+localparam SX_D              = 4800;
+localparam SX_ALN_RX_LAT     = 2;
+localparam SX_DAT_DELAY      = SX_D - SX_ALN_RX_LAT;
+localparam SX_DAT_WORDS      = 6144;
+localparam SX_DAT_MACROS     = 96;
+localparam SX_DAT_MACRO_WORDS = 64;
+localparam SX_DAT_PAIR_WORDS = 128;
+localparam SX_DAT_PAIRS      = 48;
+localparam SX_DAT_PAIR_W     = 6;
+localparam SX_DAT_ADDR_W     = 13;
+
+// Transmit path latencies
+localparam SX_D_ENC          = 3328;
+localparam SX_ALN_TX_LAT     = 1;
+localparam SX_ENC_DELAY      = SX_D_ENC - SX_ALN_TX_LAT;
+localparam SX_ENC_WORDS      = 4096;
+localparam SX_ENC_MACROS     = 16;
+localparam SX_ENC_MACRO_WORDS = 256;
+
+// Iteration schedule
+localparam SX_BDC_LAT        = 12;
+localparam SX_HALF_DRAIN     = 64;
+localparam SX_SCAN_CYCLES    = 48;
+localparam SX_READ_MARGIN    = 64;
+localparam SX_ITR_DEADLINE   = SX_DAT_DELAY - SX_READ_MARGIN;
+
+// Correction queues
+localparam SX_XQ_DEPTH       = 16;
+localparam SX_XQ_PUSH_MAX    = 6;
+localparam SX_FQ_DEPTH       = 8;
+localparam SX_FQ_PUSH_MAX    = 4;
+
+// Syndrome RAM and flip queues
+localparam SX_SYN_RD_LAT     = 2;
+localparam SX_FLIP_LAT       = 4;
+localparam SX_FLIP_CYCLES    = 2;
