@@ -1,0 +1,334 @@
+// =============================================================================
+// sx_dat_chk.sv : bound assertions for the receive data buffer
+// =============================================================================
+
+// =============================================================================
+// Failure count
+// =============================================================================
+
+// Testbenches read the count to fail the running test, because a simulator
+// set to continue after $error would otherwise only print the message.
+package sx_dat_chk_pkg;
+  int unsigned failures = 0;
+endpackage
+
+// =============================================================================
+// Bank port rules
+// =============================================================================
+
+module sx_dat_bank_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       bank_rdout_req,
+    input logic       bank_direct_req,
+    input logic       bank_buffer_req,
+    input logic       bank_flip_req,
+    input logic [2:0] bank_op_q
+);
+
+  localparam logic [2:0] OP_RDFLIP = 3'd2;
+
+  logic bank_stream_req;
+
+  assign bank_stream_req = bank_rdout_req || bank_direct_req || bank_buffer_req;
+
+  // Write buffer never needs a second entry
+  a_direct_meets_rdout :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_direct_req && bank_rdout_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_direct_meets_rdout");
+  end
+
+  a_buffer_meets_rdout :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_buffer_req && bank_rdout_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_buffer_meets_rdout");
+  end
+
+  a_buffer_meets_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_buffer_req && bank_direct_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_buffer_meets_direct");
+  end
+
+  // Flips never meet the stream
+  a_flip_read_meets_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_flip_req && bank_stream_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_read_meets_stream");
+  end
+
+  a_flip_write_meets_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !((bank_op_q == OP_RDFLIP) && bank_stream_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_write_meets_stream");
+  end
+
+  a_flip_meets_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) !((bank_op_q == OP_RDFLIP) && bank_flip_req))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_meets_flip");
+  end
+
+endmodule
+
+// =============================================================================
+// Flip queue limits
+// =============================================================================
+
+module sx_dat_fq_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [4:0] fq_push_count,
+    input logic [3:0] fq_level_q,
+    input logic       fq_pop,
+    input logic [3:0] fq_stored_q
+);
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  logic [5:0] fq_level_next;
+
+  assign fq_level_next = 6'(fq_level_q) + 6'(fq_push_count) - 6'(fq_pop);
+
+  a_push_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_push_count <= SX_FQ_PUSH_MAX)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_push_limit");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_level_next <= SX_FQ_DEPTH)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_no_overflow");
+  end
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_pop |-> (fq_level_q != 0))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_no_underflow");
+  end
+
+  a_storage_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fq_stored_q <= fq_level_q)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_storage_bound");
+  end
+
+endmodule
+
+// =============================================================================
+// Stream delay, write buffer and flip landing
+// =============================================================================
+
+module sx_dat_chk #(
+    parameter NF = 12
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             aln_rx_valid,
+    input logic             aln_rx_sof,
+    input logic             sys_rx_valid,
+    input logic             sys_rx_sof,
+    input logic             dat_rd_valid_q0,
+    input logic [     12:0] dat_rd_addr,
+    input logic             dat_wr_defer_q1,
+    input logic [      6:0] dat_wr_macro_q1,
+    input logic [      5:0] dat_wr_row_q1,
+    input logic [   NF-1:0] itr_flip_valid,
+    input logic [NF*11-1:0] itr_flip_word,
+    input logic [ 32*4-1:0] dat_fq_level,
+    input logic [     31:0] dat_done_valid
+);
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  localparam int QUEUES = 32;
+
+  // ---------------------------------------------------------------------------
+  // Output valid is input valid delayed
+  // ---------------------------------------------------------------------------
+
+  int unsigned chk_edges;
+  int unsigned chk_slot;
+  logic [1:0] chk_history[SX_DAT_DELAY];
+  logic [1:0] chk_expect;
+
+  // Circular history of valid and sof, one entry per edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_edges <= 0;
+      chk_slot  <= 0;
+    end else begin
+      if (chk_edges <= SX_DAT_DELAY) chk_edges <= chk_edges + 1;
+      chk_slot <= (chk_slot == SX_DAT_DELAY - 1) ? 0 : chk_slot + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chk_history[chk_slot] <= {aln_rx_sof, aln_rx_valid};
+  end
+
+  assign chk_expect = chk_history[chk_slot];
+
+  a_valid_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chk_edges >= SX_DAT_DELAY) |-> (sys_rx_valid == chk_expect[0]))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_valid_delay");
+  end
+
+  a_sof_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chk_edges >= SX_DAT_DELAY) |-> (sys_rx_sof == chk_expect[1]))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_sof_delay");
+  end
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chk_edges < SX_DAT_DELAY) |-> !sys_rx_valid && !sys_rx_sof)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_quiet_after_reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffered word is never read
+  // ---------------------------------------------------------------------------
+
+  // The buffered word was written a cycle ago and is read out a full delay
+  // later, which is why the buffer has no read forwarding.
+  a_buffer_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(dat_rd_valid_q0 && dat_wr_defer_q1 &&
+                     ({dat_rd_addr[12:7], dat_rd_addr[0]} == dat_wr_macro_q1) &&
+                     (dat_rd_addr[6:1] == dat_wr_row_q1)))
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_buffer_not_read");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flip landing bound
+  // ---------------------------------------------------------------------------
+
+  int unsigned chk_cycle;
+  int unsigned chk_due        [QUEUES][$];
+  logic        chk_late;
+  logic        chk_unexpected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    int unsigned rank  [QUEUES];
+    int          queue;
+    int unsigned level;
+    if (!rst_n) begin
+      chk_cycle <= 0;
+      chk_late <= 1'b0;
+      chk_unexpected <= 1'b0;
+      for (int q = 0; q < QUEUES; q++) chk_due[q].delete();
+    end else begin
+      chk_cycle <= chk_cycle + 1;
+      chk_late <= 1'b0;
+      chk_unexpected <= 1'b0;
+
+      // Reports seen now landed at the previous edge
+      for (int q = 0; q < QUEUES; q++) begin
+        if (dat_done_valid[q]) begin
+          if (chk_due[q].size() == 0) begin
+            chk_unexpected <= 1'b1;
+          end else begin
+            if (chk_cycle - 1 > chk_due[q][0]) chk_late <= 1'b1;
+            void'(chk_due[q].pop_front());
+          end
+        end
+        if (chk_due[q].size() != 0 && chk_due[q][0] < chk_cycle) chk_late <= 1'b1;
+        rank[q] = 0;
+      end
+
+      // Deadlines of new pushes
+      for (int lane = 0; lane < NF; lane++) begin
+        if (itr_flip_valid[lane]) begin
+          queue = 2 * int'(itr_flip_word[lane*11+7+:4]) + int'(itr_flip_word[lane*11]);
+          level = int'(dat_fq_level[queue*4+:4]);
+          chk_due[queue].push_back(
+              chk_cycle + SX_FLIP_LAT + SX_FLIP_CYCLES * (level + rank[queue]));
+          rank[queue]++;
+        end
+      end
+    end
+  end
+
+  a_flip_late :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_late)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_late");
+  end
+
+  a_flip_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_unexpected)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_unexpected");
+  end
+
+endmodule
+
+// =============================================================================
+// Binds
+// =============================================================================
+
+bind sx_dat sx_dat_chk #(
+    .NF(NF)
+) u_sx_dat_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .aln_rx_valid   (aln_rx_valid),
+    .aln_rx_sof     (aln_rx_sof),
+    .sys_rx_valid   (sys_rx_valid),
+    .sys_rx_sof     (sys_rx_sof),
+    .dat_rd_valid_q0(dat_rd_valid_q0),
+    .dat_rd_addr    (dat_rd_addr),
+    .dat_wr_defer_q1(dat_wr_defer_q1),
+    .dat_wr_macro_q1(dat_wr_macro_q1),
+    .dat_wr_row_q1  (dat_wr_row_q1),
+    .itr_flip_valid (itr_flip_valid),
+    .itr_flip_word  (itr_flip_word),
+    .dat_fq_level   (dat_fq_level),
+    .dat_done_valid (dat_done_valid)
+);
+
+bind sx_dat_fq sx_dat_fq_chk u_sx_dat_fq_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fq_push_count(fq_push_count),
+    .fq_level_q   (fq_level_q),
+    .fq_pop       (fq_pop),
+    .fq_stored_q  (fq_stored_q)
+);
+
+bind sx_dat_bank sx_dat_bank_chk u_sx_dat_bank_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bank_rdout_req (bank_rdout_req),
+    .bank_direct_req(bank_direct_req),
+    .bank_buffer_req(bank_buffer_req),
+    .bank_flip_req  (bank_flip_req),
+    .bank_op_q      (bank_op_q)
+);

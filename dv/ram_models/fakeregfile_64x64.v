@@ -1,0 +1,38 @@
+// =============================================================================
+// fakeregfile_64x64.v : 1R1W register file macro simulation model
+// =============================================================================
+
+module fakeregfile_64x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 5:0] raddr_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    output reg  [63:0] rdata_out
+);
+
+  localparam WORDS = 64;
+  localparam BITS = 64;
+
+  reg [BITS-1:0] mem_array[0:WORDS-1];
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem_array[waddr_in] <= (mem_array[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // With both clocks on one net a read of the word being written returns the
+  // old word. Read data is unknown outside the cycle after an enabled read.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_array[raddr_in];
+    end else begin
+      rdata_out <= {BITS{1'bx}};
+    end
+  end
+
+endmodule
