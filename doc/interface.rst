@@ -123,8 +123,10 @@ after two FAS found 510 words apart at the same offset. In frame, the FAS
 is checked only at its expected position: a FAS with 6 or more of its 48
 bits wrong is badly errored, and OOF is declared after 5 consecutive
 badly errored FAS. Loss of frame (LOF) is declared when OOF persists for
-LOF_FRAMES frame periods (510 valid words each, register LOF_FRAMES) and
-cleared after in-frame persists for the same count.
+LOF_FRAMES frame periods (LOF rises at the LOF_FRAMES·510-th consecutive
+valid word received out of frame) and is cleared at the LOF_FRAMES·510-th
+consecutive word in frame, the word that enters the in-frame state
+included.
 
 The realigned word for line word k is bytes o to o+31 of the 64-byte pair
 (word k−1, word k), word k−1 first, where o is the offset in force. A FAS
@@ -134,11 +136,19 @@ takes a new value at the word whose pair completes the second FAS of the
 search, and that word leaves with sof. Output word k is driven
 SX_ALN_RX_LAT edges after line word k inside the block, and D counts it.
 
+The search runs only on words that arrive out of frame. The in-frame state
+is entered at word k when the FAS is found at offset o in the pair ending
+at word k and in the pair ending at word k−510. When several offsets
+qualify, the lowest is taken. Entering OOF clears the MFAS lock and its
+history.
+
 The MFAS byte (the seventh byte of the frame) locks after two consecutive
 frames in sequence. With lock, a flywheel counter predicts the MFAS, and
 lock is lost after 5 consecutive mismatches. A superframe starts at the
-frame whose flywheel MFAS[1:0] is 0, while in frame with lock, and only
-when no superframe is in progress.
+frame whose flywheel MFAS[1:0] is 0, while in frame with lock (the frame
+on which lock is gained included), and only when no superframe is in
+progress. sys_rx_sof is high on words 0, 510, 1,020 and 1,530 of every
+superframe and low on every other word.
 
 5.2 Slips and flushes
 ---------------------
@@ -151,7 +161,10 @@ Superframe n is decoded only when the FAS checks of its frames 1 to 3 and
 of frame 0 of n+1 are not badly errored and the aligner stays in frame with
 MFAS lock up to that last check. Otherwise superframe n is flushed: it
 passes at D uncorrected and is counted in CNT_FLUSHED. The decision is
-taken with the first word after the last word of n. Words outside any
+taken with the first word after the last word of n. A flushed superframe
+is counted as flushed whether or not it was bypassed, and a bypassed
+superframe that is not flushed is counted neither as flushed nor as
+decoded. Words outside any
 superframe pass at D uncorrected with sys_rx_sof low.
 
 5.3 Decoding
@@ -168,7 +181,8 @@ superframe is not decoded and passes uncorrected.
 6 Transmit path
 ===============
 
-The first sys_tx_sof after reset starts the transmit framer. The framer
+The first sys_tx_sof after reset starts the transmit framer with MFAS 0,
+so its first frame opens a superframe. The framer
 counts 510 words a frame, inserts the FAS into bytes 1 to 6 and its MFAS
 counter into byte 7 of each frame, and starts a superframe at every frame
 whose MFAS[1:0] is 0. A sys_tx_sof on any word other than the expected
@@ -208,6 +222,12 @@ Address  Name          Type  Reset         Content
 0x044    CNT_DECODED   RC    0             superframes decoded
 =======  ============  ====  ============  ==================================================
 
+ALARM bits are set as follows: OOF when the OOF state is entered (not by
+reset), LOF when LOF rises, LOM whenever MFAS lock is lost, SLIP on every
+badly errored FAS while in frame, FLUSH when a superframe is flushed,
+TX_SOF on a misplaced sys_tx_sof, DROP on a refused correction, SKIP on a
+skipped half-iteration and UNCORR on a final scan with a nonzero count.
+
 Counters saturate at 0xFFFFFFFF. A bit is counted by the old value it held
 when its flip was applied, so a bit flipped twice counts twice.
 
@@ -216,8 +236,10 @@ when its flip was applied, so a bit flipped twice counts twice.
 
 The outcome of requests that meet in one cycle is fixed as follows.
 
-* CTRL is captured at the first word of each superframe of its direction.
-  A write that completes at the same edge is not seen by that superframe.
+* CTRL is captured once for each superframe. RX_BYPASS is sampled at
+  edge n+3 and TX_FEC_EN at edge n+1, where n is the edge at which the
+  first word of the superframe is sampled on line_rx or sys_tx. A write
+  that completes at the sampling edge is not seen by that superframe.
 * A counter read in the cycle of an increment returns the value before the
   increment.
 * A counter write in the cycle of an increment clears the counter and keeps

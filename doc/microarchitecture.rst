@@ -88,7 +88,19 @@ groups 1 and 0 as zeros. Fill columns 1020 to 1023 are presented as zeros.
 
 A set passes to the next superframe only when the superframe that held it
 ended with aln_rx_sf_ok. The set rule is applied at ilv_in_sfs, with the
-decision that arrives in the same cycle.
+decision that arrives in the same cycle. The first superframe after reset
+takes set 0.
+
+The page store has two information pages and, in the receive instance, a
+two-page FEC store, in 16 banks of 64 by 32 bits. An entry at column c of
+sub-block b is placed in bank (b − c) mod 16. The skew is a difference and
+not a sum, because one FEC word can end one column and start the next, and
+a sum would put two of its entries in one bank. Each group leaves in 32
+consecutive cycles, with gaps between groups allowed. At 100 % valid the
+last segment of a superframe leaves 94 cycles after its last word and
+syn_done follows 3 cycles later (97 against the budget of 160), and the
+superframe boundary leaves 8 cycles of slack before group 29 reuses its
+page.
 
 5 sx_syn
 ========
@@ -103,8 +115,9 @@ starts from zero). Syndrome mode gives the words of the code definition.
 Remainder mode gives pH and pS. syn_done (with syn_done_set) pulses once
 when the last row of a superframe is written.
 
-Iteration ports (syndrome mode only). All take the set in itr_set and
-act on bank k of the code named per port.
+Iteration ports. All act on the set named by syn_set, on lane L = code·16
++ bank, and the row on lane L must lie in bank L mod 16. Remainder mode
+uses only the read port.
 
 ============================  =====================================================
 Port                          Behaviour
@@ -116,6 +129,9 @@ cross update                  per bank: valid, row, code, delta. Read-modify-wri
 ============================  =====================================================
 
 A read and a write of one row of one bank in one cycle return the old word.
+A write-back at edge n is seen by a read at edge n+1, and a cross update at
+edge n by a read at edge n+1 (the contract for sx_itr is n+3). Updates on
+one lane take effect in the order they were requested.
 
 6 sx_bdc
 ========
@@ -176,6 +192,15 @@ reports its code and the old value of the bit for the counters.
 
 9 sx_enc
 ========
+
+The encoder's timeline carries valid, superframe start and the captured
+FEC enable through a 3,323-cycle delay line (sx_dat_dly). The parity pages
+share eight 32 by 256 banks of sx_ram_2p with the page as the top address
+bit, and each bank word holds one sub-block by eight columns, placed in bank
+(sub-block + column group) mod 8. The solve takes 519 cycles from syn_done
+to the last page write. Measured against t0, the edge that samples the
+first word of a superframe, the pages are complete by t0 + 3,157 at the
+latest, and the first FEC field is read no earlier than t0 + 3,443.
 
 sx_enc holds its own sx_ilv (TX = 1) and sx_syn (remainder mode), the psum
 step and the q solver (q = B·psum, one sub-block row group at a time over a
