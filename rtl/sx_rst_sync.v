@@ -1,0 +1,26 @@
+// =============================================================================
+// sx_rst_sync.v : reset synchronizer, asynchronous assert
+// =============================================================================
+
+module sx_rst_sync (
+    input  wire clk,
+    input  wire rst_n,
+    output wire rst_sync_n
+);
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  reg [SX_RST_SYNC_DEPTH-1:0] rst_chain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_chain_q <= {SX_RST_SYNC_DEPTH{1'b0}};
+    end else begin
+      rst_chain_q <= {rst_chain_q[SX_RST_SYNC_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = rst_chain_q[SX_RST_SYNC_DEPTH-1];
+
+endmodule
