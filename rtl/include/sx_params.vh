@@ -40,8 +40,8 @@ localparam SX_ITR_DEADLINE   = SX_DAT_DELAY - SX_READ_MARGIN;
 // Correction queues
 localparam SX_XQ_DEPTH       = 16;
 localparam SX_XQ_PUSH_MAX    = 6;
-localparam SX_FQ_DEPTH       = 8;
-localparam SX_FQ_PUSH_MAX    = 4;
+localparam SX_FQ_DEPTH       = 15;
+localparam SX_FQ_PUSH_MAX    = 5;
 
 // Syndrome RAM and flip queues
 localparam SX_SYN_RD_LAT     = 2;

@@ -1,0 +1,31 @@
+# =============================================================================
+# itr.mk : sx_itr unit tests, lint, elaboration sweep and sizing
+# =============================================================================
+
+ITR_BUILD := build/itr
+ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v rtl/sx_itr_xq.v \
+             rtl/sx_itr_scan.v
+
+.PHONY: test-itr test-itr-all lint-itr elab-itr sizing-itr
+
+# Pairs 4x4 and 6x8, about two minutes on 8 cores
+test-itr:
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD)
+
+# Adds the 3x3 pair
+test-itr-all:
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --pairs "4,4;6,8;3,3"
+
+lint-itr:
+	verilator --lint-only -Wall -Irtl/include -Irtl/tables --top-module sx_itr \
+	  dv/units/itr/itr_lint.vlt \
+	  $(ITR_RTL) rtl/sx_bdc.v
+	slang -Irtl/include -Irtl/tables --top sx_itr $(ITR_RTL) rtl/sx_bdc.v
+
+# Every ITERATIONS x DEC_ENGINES pair in Verilator and Yosys
+elab-itr:
+	python3 dv/units/itr/elab_itr.py
+
+# Queue refusals at BER 1e-3, 200 superframes, outside CI
+sizing-itr:
+	python3 dv/units/itr/itr_sizing.py --superframes 200 --xq 16,6 --fq 15,5

@@ -1,0 +1,207 @@
+# =============================================================================
+# itr_ref.py : reference half-iteration schedule and superframe mapping
+# =============================================================================
+
+import numpy as np
+
+ROWS = 512
+CODE_LEN = 1020
+POS_SHORT_LO = 1020
+HOR = 0
+SLP = 1
+
+# -----------------------------------------------------------------------------
+# GF(2^10), p(x) = x^10 + x^3 + 1
+# -----------------------------------------------------------------------------
+
+GF_ORDER = 1023
+GF_EXP = np.zeros(2 * GF_ORDER, dtype=np.int64)
+GF_LOG = np.zeros(GF_ORDER + 1, dtype=np.int64)
+_x = 1
+for _i in range(GF_ORDER):
+    GF_EXP[_i] = _x
+    GF_EXP[_i + GF_ORDER] = _x
+    GF_LOG[_x] = _i
+    _x <<= 1
+    if _x & 0x400:
+        _x ^= 0x409
+
+
+def gf_mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return int(GF_EXP[GF_LOG[a] + GF_LOG[b]])
+
+
+def gf_inv(a):
+    return int(GF_EXP[(GF_ORDER - GF_LOG[a]) % GF_ORDER])
+
+
+def gf_pow_alpha(j):
+    return int(GF_EXP[j % GF_ORDER])
+
+
+ALL_X = np.arange(1, GF_ORDER + 1, dtype=np.int64)
+ALL_LOG = GF_LOG[ALL_X]
+
+
+def gf_mul_vec(c, logs):
+    if c == 0:
+        return np.zeros_like(logs)
+    return GF_EXP[(GF_LOG[c] + logs) % GF_ORDER]
+
+
+# -----------------------------------------------------------------------------
+# Syndrome words
+# -----------------------------------------------------------------------------
+
+
+def residue(code, j):
+    if code == HOR:
+        return (0b01, 0b10, 0b11)[j % 3]
+    return (0b01, 0b10)[j % 2]
+
+
+def contrib(code, j):
+    """Syndrome word of one bit at position j (bit 30 = x^0 of the residue)."""
+    return (residue(code, j) << 30) | (gf_pow_alpha(5 * j) << 20) | \
+        (gf_pow_alpha(3 * j) << 10) | gf_pow_alpha(j)
+
+
+def position(code, col):
+    return col if code == HOR else 1019 - col
+
+
+def decode(code, syn):
+    """Columns to correct, or None when the word fails (code definition 7)."""
+    s1 = syn & 0x3FF
+    s3 = (syn >> 10) & 0x3FF
+    s5 = (syn >> 20) & 0x3FF
+    res = (syn >> 30) & 3
+    if s1 == 0 and s3 == 0 and s5 == 0:
+        return [] if res == 0 else None
+    s1_2 = gf_mul(s1, s1)
+    d = gf_mul(s1_2, s1) ^ s3
+    if d == 0:
+        if s1 != 0 and s5 == gf_mul(gf_mul(s1_2, s1_2), s1):
+            nu, coef = 1, [s1]
+        else:
+            return None
+    else:
+        sg2 = gf_mul(s5 ^ gf_mul(s1_2, s3), gf_inv(d))
+        sg3 = d ^ gf_mul(s1, sg2)
+        if sg3 != 0:
+            nu, coef = 3, [s1, sg2, sg3]
+        else:
+            nu, coef = 2, [s1, sg2]
+    # Evaluate x^nu + c1 x^(nu-1) + ... over every nonzero element
+    val = GF_EXP[(nu * ALL_LOG) % GF_ORDER].copy()
+    for power, c in zip(range(nu - 1, -1, -1), coef):
+        val ^= gf_mul_vec(c, (power * ALL_LOG) % GF_ORDER) if power else \
+            np.full_like(val, c)
+    roots = [int(v) for v in ALL_LOG[val == 0]]
+    if len(roots) != nu:
+        return None
+    if any(j >= POS_SHORT_LO for j in roots):
+        return None
+    rsum = 0
+    for j in roots:
+        rsum ^= residue(code, j)
+    if rsum != res:
+        return None
+    cols = sorted(j if code == HOR else 1019 - j for j in roots)
+    return cols
+
+
+# -----------------------------------------------------------------------------
+# Geometry
+# -----------------------------------------------------------------------------
+
+
+def slope_row(i, j):
+    return 32 * (((i // 32) - (j // 64)) % 16) + ((i - j - 1) % 32)
+
+
+def hor_row(r, j):
+    return 32 * (((r // 32) + (j // 64)) % 16) + (((r % 32) + j + 1) % 32)
+
+
+def data_address(i, j):
+    """(word, bit) of array bit (I, J), code definition section 4."""
+    if j >= 64:
+        n = 4 * (1019 - j) + i // 128
+        r, p = divmod(n, 239)
+        h = 255 * r + p
+    else:
+        r = (63 - j) // 4
+        f = 4 * ((63 - j) % 4) + i // 128
+        h = 255 * r + 239 + f
+    return h // 2, 255 - 128 * (h % 2) - (i % 128)
+
+
+def array_bit(word, bit):
+    """(I, J) of a superframe word and bit, the inverse of data_address."""
+    if bit >= 128:
+        h, low = 2 * word, 255 - bit
+    else:
+        h, low = 2 * word + 1, 127 - bit
+    r, p = divmod(h, 255)
+    if p < 239:
+        n = 239 * r + p
+        return 128 * (n % 4) + low, 1019 - n // 4
+    f = p - 239
+    return 128 * (f % 4) + low, 63 - 4 * r - f // 4
+
+
+def flip_queue(word):
+    return 2 * (word >> 7) + (word & 1)
+
+
+# -----------------------------------------------------------------------------
+# Superframes as error patterns
+# -----------------------------------------------------------------------------
+
+
+def syndromes(errors):
+    """Both syndrome tables of an error pattern given as a set of (I, J)."""
+    hor = [0] * ROWS
+    slp = [0] * ROWS
+    for i, j in errors:
+        hor[i] ^= contrib(HOR, j)
+        slp[slope_row(i, j)] ^= contrib(SLP, 1019 - j)
+    return hor, slp
+
+
+def random_errors(rng, ber):
+    count = rng.binomial(ROWS * CODE_LEN, ber)
+    flat = rng.choice(ROWS * CODE_LEN, size=count, replace=False)
+    return {(int(f) // CODE_LEN, int(f) % CODE_LEN) for f in flat}
+
+
+def run_schedule(errors, iterations, halves=None):
+    """Half-iterations of code definition section 8 without refusals."""
+    hor, slp = syndromes(errors)
+    syn = [hor, slp]
+    residual = set(errors)
+    flips = []
+    if halves is None:
+        halves = 2 * iterations
+    for half in range(halves):
+        code = half % 2
+        snapshot = list(syn[code])
+        for row in range(ROWS):
+            if snapshot[row] == 0:
+                continue
+            cols = decode(code, snapshot[row])
+            if not cols:
+                continue
+            for j in cols:
+                i = row if code == HOR else hor_row(row, j)
+                r = slope_row(i, j)
+                syn[HOR][i] ^= contrib(HOR, j)
+                syn[SLP][r] ^= contrib(SLP, 1019 - j)
+                residual ^= {(i, j)}
+                word, bit = data_address(i, j)
+                flips.append((word, bit, code))
+    scan = (sum(1 for s in syn[HOR] if s), sum(1 for s in syn[SLP] if s))
+    return syn, flips, scan, residual

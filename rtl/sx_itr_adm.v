@@ -1,0 +1,179 @@
+// =============================================================================
+// sx_itr_adm.v : correction ranking and admission
+// =============================================================================
+
+module sx_itr_adm #(
+    parameter LANES = 12,
+    parameter PAY_W = 61
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [      LANES-1:0] adm_in_valid,
+    input  wire [    LANES*4-1:0] adm_in_bank,
+    input  wire [    LANES*5-1:0] adm_in_queue,
+    input  wire [LANES*PAY_W-1:0] adm_in_pay,
+    input  wire [            8:0] adm_left,
+    input  wire [       16*5-1:0] xq_count,
+    input  wire [       32*4-1:0] dat_fq_level,
+    output wire [      LANES-1:0] adm_out_valid,
+    output wire [    LANES*4-1:0] adm_out_bank,
+    output wire [    LANES*5-1:0] adm_out_rank,
+    output wire [LANES*PAY_W-1:0] adm_out_pay,
+    output wire [            4:0] adm_drop_cnt
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // verilog_format: off
+  localparam RANK_W = 5;
+  localparam POS_W  = 7;
+  localparam LEFT_W = 10;
+  // verilog_format: on
+
+  // A bank entry at position p is applied p + 3 cycles after admission and read
+  // back three cycles later. A flip is sampled by sx_dat a cycle after admission
+  // and must land one edge before the next half-iteration starts.
+  // verilog_format: off
+  localparam XQ_SLACK = 6;
+  localparam FQ_SLACK = SX_FLIP_LAT + 2;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Rank stage
+  // ===========================================================================
+
+  reg [LANES*RANK_W-1:0] bank_rank_m2;
+  reg [LANES*RANK_W-1:0] queue_rank_m2;
+
+  always @* begin : p_rank
+    integer i;
+    integer j;
+
+    bank_rank_m2  = {LANES * RANK_W{1'b0}};
+    queue_rank_m2 = {LANES * RANK_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (j = 0; j < i; j = j + 1) begin
+        if (adm_in_valid[j] && adm_in_bank[4*j+:4] == adm_in_bank[4*i+:4]) begin
+          bank_rank_m2[RANK_W*i+:RANK_W] = bank_rank_m2[RANK_W*i+:RANK_W] + 1'b1;
+        end
+        if (adm_in_valid[j] && adm_in_queue[5*j+:5] == adm_in_queue[5*i+:5]) begin
+          queue_rank_m2[RANK_W*i+:RANK_W] = queue_rank_m2[RANK_W*i+:RANK_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  reg [       LANES-1:0] valid_rk;
+  reg [     LANES*4-1:0] bank_rk;
+  reg [     LANES*5-1:0] queue_rk;
+  reg [LANES*RANK_W-1:0] bank_rank_rk;
+  reg [LANES*RANK_W-1:0] queue_rank_rk;
+  reg [ LANES*PAY_W-1:0] pay_rk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_rk <= {LANES{1'b0}};
+    end else begin
+      valid_rk <= adm_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_rk       <= adm_in_bank;
+    queue_rk      <= adm_in_queue;
+    bank_rank_rk  <= bank_rank_m2;
+    queue_rank_rk <= queue_rank_m2;
+    pay_rk        <= adm_in_pay;
+  end
+
+  // ===========================================================================
+  // Admission stage
+  // ===========================================================================
+
+  // Occupancies are a cycle old, so each check keeps a reserve of one cycle of
+  // pushes. Positions are upper bounds and every refusal is conservative.
+  reg [ LANES-1:0] admit_rk;
+  reg [ LANES-1:0] refuse_rk;
+  reg [ POS_W-1:0] xq_pos;
+  reg [ POS_W-1:0] fq_pos;
+  reg [LEFT_W-1:0] fq_land;
+  reg              xq_ok;
+  reg              fq_ok;
+
+  always @* begin : p_admit
+    integer i;
+
+    admit_rk  = {LANES{1'b0}};
+    refuse_rk = {LANES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      xq_pos = {2'd0, xq_count[5*bank_rk[4*i+:4]+:5]} + SX_XQ_PUSH_MAX[POS_W-1:0] +
+          {2'd0, bank_rank_rk[RANK_W*i+:RANK_W]};
+      fq_pos = {3'd0, dat_fq_level[4*queue_rk[5*i+:5]+:4]} + SX_FQ_PUSH_MAX[POS_W-1:0] +
+          {2'd0, queue_rank_rk[RANK_W*i+:RANK_W]};
+      fq_land = FQ_SLACK[LEFT_W-1:0] + SX_FLIP_CYCLES[LEFT_W-1:0] * fq_pos;
+      xq_ok = (bank_rank_rk[RANK_W*i+:RANK_W] < SX_XQ_PUSH_MAX[RANK_W-1:0]) &&
+          (xq_pos < SX_XQ_DEPTH[POS_W-1:0]) &&
+          ({3'd0, xq_pos} + XQ_SLACK[LEFT_W-1:0] <= {1'b0, adm_left});
+      fq_ok = (queue_rank_rk[RANK_W*i+:RANK_W] < SX_FQ_PUSH_MAX[RANK_W-1:0]) &&
+          (fq_pos < SX_FQ_DEPTH[POS_W-1:0]) && (fq_land <= {1'b0, adm_left});
+      admit_rk[i] = valid_rk[i] && xq_ok && fq_ok;
+      refuse_rk[i] = valid_rk[i] && !(xq_ok && fq_ok);
+    end
+  end
+
+  reg [       LANES-1:0] admit_ad;
+  reg [       LANES-1:0] refuse_ad;
+  reg [     LANES*4-1:0] bank_ad;
+  reg [LANES*RANK_W-1:0] bank_rank_ad;
+  reg [ LANES*PAY_W-1:0] pay_ad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_ad  <= {LANES{1'b0}};
+      refuse_ad <= {LANES{1'b0}};
+    end else begin
+      admit_ad  <= admit_rk;
+      refuse_ad <= refuse_rk;
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_ad      <= bank_rk;
+    bank_rank_ad <= bank_rank_rk;
+    pay_ad       <= pay_rk;
+  end
+
+  // ===========================================================================
+  // Refusal count
+  // ===========================================================================
+
+  reg [4:0] drop_sum;
+  reg [4:0] drop_cnt_q;
+
+  always @* begin : p_drop_sum
+    integer i;
+
+    drop_sum = 5'd0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      drop_sum = drop_sum + {4'd0, refuse_ad[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_cnt_q <= 5'd0;
+    end else begin
+      drop_cnt_q <= drop_sum;
+    end
+  end
+
+  assign adm_out_valid = admit_ad;
+  assign adm_out_bank  = bank_ad;
+  assign adm_out_rank  = bank_rank_ad;
+  assign adm_out_pay   = pay_ad;
+  assign adm_drop_cnt  = drop_cnt_q;
+
+endmodule
