@@ -54,7 +54,7 @@ pwrite         in   1      APB write
 paddr          in   12     APB byte address
 pwdata         in   32     APB write data
 prdata         out  32     APB read data
-pready         out  1      APB ready, always high
+pready         out  1      APB ready, high except during reset
 pslverr        out  1      APB error, on unmapped addresses
 =============  ===  =====  =========================================================
 
@@ -124,7 +124,7 @@ is checked only at its expected position: a FAS with 6 or more of its 48
 bits wrong is badly errored, and OOF is declared after 5 consecutive
 badly errored FAS. Loss of frame (LOF) is declared when OOF persists for
 LOF_FRAMES frame periods (LOF rises at the LOF_FRAMES·510-th consecutive
-valid word received out of frame) and is cleared at the LOF_FRAMES·510-th
+valid word received out of frame, the word that enters OOF included) and is cleared at the LOF_FRAMES·510-th
 consecutive word in frame, the word that enters the in-frame state
 included.
 
@@ -133,7 +133,7 @@ The realigned word for line word k is bytes o to o+31 of the 64-byte pair
 that starts at byte o of word k−1 is found in that pair, so the realigned
 word k is the first word of its frame. The offset is 0 after reset and
 takes a new value at the word whose pair completes the second FAS of the
-search, and that word leaves with sof. Output word k is driven
+search. sof is driven only inside superframes (section 5.1). Output word k is driven
 SX_ALN_RX_LAT edges after line word k inside the block, and D counts it.
 
 The search runs only on words that arrive out of frame. The in-frame state
@@ -141,6 +141,11 @@ is entered at word k when the FAS is found at offset o in the pair ending
 at word k and in the pair ending at word k−510. When several offsets
 qualify, the lowest is taken. Entering OOF clears the MFAS lock and its
 history.
+
+The OOF, LOF and MFAS lock states change SX_ALN_RX_LAT edges after the
+line word that causes the change, together with that word's realigned
+data. The realigned word built from the first word after reset takes
+zeros for the missing previous word.
 
 The MFAS byte (the seventh byte of the frame) locks after two consecutive
 frames in sequence. With lock, a flywheel counter predicts the MFAS, and
@@ -186,7 +191,8 @@ so its first frame opens a superframe. The framer
 counts 510 words a frame, inserts the FAS into bytes 1 to 6 and its MFAS
 counter into byte 7 of each frame, and starts a superframe at every frame
 whose MFAS[1:0] is 0. A sys_tx_sof on any word other than the expected
-first word of a frame is ignored and sets the TX_SOF alarm. Words before
+first word of a frame is ignored and sets the TX_SOF alarm. The TX_SOF alarm is
+raised one edge after the misplaced sys_tx_sof is sampled. Words before
 the first sys_tx_sof pass unchanged.
 
 Every superframe leaves with its FEC fields set to the parity of the code
@@ -240,10 +246,10 @@ The outcome of requests that meet in one cycle is fixed as follows.
   edge n+3 and TX_FEC_EN at edge n+1, where n is the edge at which the
   first word of the superframe is sampled on line_rx or sys_tx. A write
   that completes at the sampling edge is not seen by that superframe.
-* A counter read in the cycle of an increment returns the value before the
-  increment.
-* A counter write in the cycle of an increment clears the counter and keeps
-  that cycle's increment.
+* Counter events are registered before they are added, so an event seen
+  at edge E is added at edge E+1. A read at edge E+1 returns the value
+  without it, and a clearing write at edge E+1 leaves the counter holding
+  it.
 * An ALARM write that clears a bit in the cycle the bit is set leaves it set.
 * An APB transfer is accepted in its access phase (psel and penable high),
   and read data are those of that edge.

@@ -28,7 +28,7 @@ verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   "${root}/rtl/sx_bdc.v" \
   "${root}/dv/checkers/sx_bdc_chk.sv" \
   "${here}/tb_sx_bdc_smoke.sv" \
-  "${root}/dv/tb/sx_tb_exit.c"
+  "${root}/dv/tb/sx_tb_exit.cpp"
 
 # Run with a fixed seed for the randomized initial register values
 x_seed=7
