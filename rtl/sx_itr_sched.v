@@ -97,13 +97,47 @@ module sx_itr_sched #(
   reg  [           1:0] set_pending_q;
   reg                   pending_old_q;
   reg                   sched_flushed_q;
+  reg                   base_load_q;
+
+  reg  [           1:0] set_final_q;
+  reg  [           1:0] set_open_q      [0:1];
+  reg  [           1:0] set_open_next   [0:1];
 
   wire                  start_pick;
   wire                  pick_set;
-  wire                  done_eligible;
+  wire [           1:0] set_decided_now;
+  wire [           1:0] set_ok_now;
+  wire [           1:0] set_final_now;
+  wire [           1:0] set_ready_now;
+  wire [           1:0] set_ready_was;
+  wire [           1:0] set_make_pending;
 
-  assign done_eligible = set_decided_q[syn_done_set] && set_ok_q[syn_done_set] &&
-      !set_bypass_q[syn_done_set];
+  // A set becomes pending once its syndromes are final and its superframe
+  // was decided ok, in either order, because a gap after the last word can
+  // hold the decision back beyond syn_done.
+  genvar set_index;
+  generate
+    for (set_index = 0; set_index < 2; set_index = set_index + 1) begin : g_ready
+      assign set_decided_now[set_index] = set_decided_q[set_index] ||
+          (aln_rx_sf_end && open_valid_q && (open_set_q == set_index));
+      assign set_ok_now[set_index] = set_decided_q[set_index] ? set_ok_q[set_index] : aln_rx_sf_ok;
+      // A flushed superframe can still be accumulating when the next one
+      // opens on the same set, so a set is final only when every
+      // superframe opened on it has delivered its syn_done.
+      always @(*) begin
+        set_open_next[set_index] = set_open_q[set_index] +
+            {1'b0, ilv_sf_start && (ilv_sf_set == set_index)} -
+            {1'b0, syn_done && (syn_done_set == set_index)};
+      end
+      assign set_final_now[set_index] = set_final_q[set_index] ||
+          (syn_done && (syn_done_set == set_index) && (set_open_next[set_index] == 2'd0));
+      assign set_ready_now[set_index] = set_decided_now[set_index] && set_ok_now[set_index] &&
+          set_final_now[set_index] && !set_bypass_q[set_index];
+      assign set_ready_was[set_index] = set_decided_q[set_index] && set_ok_q[set_index] &&
+          set_final_q[set_index] && !set_bypass_q[set_index];
+      assign set_make_pending[set_index] = set_ready_now[set_index] && !set_ready_was[set_index];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,10 +151,21 @@ module sx_itr_sched #(
       set_start_q[0]  <= {ITR_TIME_W{1'b0}};
       set_start_q[1]  <= {ITR_TIME_W{1'b0}};
       set_pending_q   <= 2'b00;
+      set_final_q     <= 2'b00;
+      set_open_q[0]   <= 2'd0;
+      set_open_q[1]   <= 2'd0;
       pending_old_q   <= 1'b0;
       sched_flushed_q <= 1'b0;
+      base_load_q     <= 1'b0;
     end else begin
       sched_flushed_q <= aln_rx_sf_end && open_valid_q && !aln_rx_sf_ok;
+      base_load_q     <= ilv_sf_start;
+
+      // The data buffer reports the base pair one cycle after ilv_sf_start,
+      // because it registers its input before the pointer.
+      if (base_load_q) begin
+        set_base_q[open_set_q] <= dat_sf_base;
+      end
 
       // Decision for the open superframe
       if (aln_rx_sf_end && open_valid_q) begin
@@ -136,7 +181,6 @@ module sx_itr_sched #(
         set_decided_q[ilv_sf_set] <= 1'b0;
         set_ok_q[ilv_sf_set]      <= 1'b0;
         set_bypass_q[ilv_sf_set]  <= csr_rx_bypass;
-        set_base_q[ilv_sf_set]    <= dat_sf_base;
         set_start_q[ilv_sf_set]   <= sched_now_q;
       end
 
@@ -144,10 +188,20 @@ module sx_itr_sched #(
       if (start_pick) begin
         set_pending_q[pick_set] <= 1'b0;
       end
-      if (syn_done && done_eligible) begin
-        set_pending_q[syn_done_set] <= 1'b1;
-        if (!set_pending_q[!syn_done_set] || (start_pick && pick_set != syn_done_set)) begin
-          pending_old_q <= syn_done_set;
+      set_open_q[0]  <= set_open_next[0];
+      set_open_q[1]  <= set_open_next[1];
+      set_final_q[0] <= (set_open_next[0] == 2'd0);
+      set_final_q[1] <= (set_open_next[1] == 2'd0);
+      if (set_make_pending[0]) begin
+        set_pending_q[0] <= 1'b1;
+        if (!set_pending_q[1] || (start_pick && pick_set != 1'b0)) begin
+          pending_old_q <= 1'b0;
+        end
+      end
+      if (set_make_pending[1]) begin
+        set_pending_q[1] <= 1'b1;
+        if (!set_pending_q[0] || (start_pick && pick_set != 1'b1)) begin
+          pending_old_q <= 1'b1;
         end
       end
     end

@@ -11,17 +11,26 @@ module sx_rxc_chk (
     input logic sys_rx_valid
 );
 
+  `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // Superframe opened together
+  // Base pair follows the interleaver's start by one cycle
   a_sf_start_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) ilv_sf_start == dat_sf_start)
-  else $error("sx_rxc: interleaver and data buffer disagree on a superframe start");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(ilv_sf_start) == dat_sf_start)
+  else $error("sx_rxc: data buffer start is not one cycle after the interleaver start");
 
-  // Output valid is input valid delayed
+  // Output valid is input valid delayed, once the delay line holds only
+  // words sampled after reset
+  int unsigned since_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < SX_DAT_DELAY) since_reset <= since_reset + 1;
+  end
+
   a_valid_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sys_rx_valid == $past(aln_rx_valid, SX_DAT_DELAY))
+                   since_reset >= SX_DAT_DELAY |-> sys_rx_valid == $past(aln_rx_valid, SX_DAT_DELAY))
   else $error("sx_rxc: output valid differs from input valid delayed");
 
 endmodule

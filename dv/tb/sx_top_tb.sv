@@ -1,0 +1,857 @@
+// =============================================================================
+// sx_top_tb.sv : sx_top encode, channel and decode loop
+// =============================================================================
+
+module sx_top_tb;
+
+  import sx_tb_pkg::*;
+
+  parameter int ITERATIONS  = 4;
+  parameter int DEC_ENGINES = 4;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic         clk;
+  logic         rst_n;
+  logic [255:0] line_rx_data;
+  logic         line_rx_valid;
+  logic [255:0] sys_rx_data;
+  logic         sys_rx_valid;
+  logic         sys_rx_sof;
+  logic [255:0] sys_tx_data;
+  logic         sys_tx_valid;
+  logic         sys_tx_sof;
+  logic [255:0] line_tx_data;
+  logic         line_tx_valid;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 11:0] paddr;
+  logic [ 31:0] pwdata;
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+
+  sx_top #(
+      .ITERATIONS (ITERATIONS),
+      .DEC_ENGINES(DEC_ENGINES)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .line_rx_data (line_rx_data),
+      .line_rx_valid(line_rx_valid),
+      .sys_rx_data  (sys_rx_data),
+      .sys_rx_valid (sys_rx_valid),
+      .sys_rx_sof   (sys_rx_sof),
+      .sys_tx_data  (sys_tx_data),
+      .sys_tx_valid (sys_tx_valid),
+      .sys_tx_sof   (sys_tx_sof),
+      .line_tx_data (line_tx_data),
+      .line_tx_valid(line_tx_valid),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Test settings
+  // ---------------------------------------------------------------------------
+  string           test_name;
+  string           target_name;
+  string           cases_dir;
+  int              pattern_kind;
+  int              superframes;
+  int              clean_superframes;
+  int              byte_offset;
+  real             ber;
+  longint unsigned seed;
+  longint unsigned watchdog;
+  real             curve_ber       [$];
+  int              curve_span;
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+  sx_tally         tally;
+  sx_channel       channel;
+  sx_apb_master    apb;
+  sx_valid_pattern pattern;
+  sx_rng           rng;
+
+  longint unsigned cycle;
+  bit        [1:0] sync;
+  bit              reset_seen;
+  bit              traffic_on;
+  bit              draining;
+  bit              force_first_word;
+  bit              track_residual;
+  bit              toggle_writes;
+  bit              fas_emulation;
+  bit              burst_test;
+  longint          src_words_left;
+
+  bit        [31:0] ctrl_q;
+  bit        [31:0] lof_q;
+
+  bit              rx_valid_ring   [TB_RING];
+  bit              tx_valid_ring   [TB_RING];
+
+  // Transmit side positions
+  longint          src_index;
+  longint          src_frame_word;
+  longint          src_frames;
+  longint          first_sof;
+  longint          tx_index;
+  longint          tx_sf_start;
+  int              tx_sf;
+  int              tx_sf_count;
+  longint          first_sf_start;
+  bit              toggle_due;
+
+  bit      [255:0] ref_word        [TB_REF_RING];
+  int              ref_sf          [TB_REF_RING];
+  int              ref_sf_word     [TB_REF_RING];
+
+  // Receive side positions
+  longint          rx_index;
+  longint          out_index;
+  longint          tail_words;
+  longint          tx_tail_words;
+  longint          compared_rx;
+  longint          compared_tx;
+  longint          burst_mismatch;
+  longint          sof_misplaced;
+  longint          ctrl_writes;
+  longint          planned_bits;
+
+  // Planned errors and per-superframe results
+  bit      [255:0] plan            [longint];
+  int              slip_plan       [int];
+  longint          sf_residual     [int];
+  longint          sf_words        [int];
+  longint          sf_sofs         [int];
+  longint          sf_channel      [int];
+  real             sf_ber          [int];
+  bit              burst_sf        [int];
+  longint          sf_mismatch     [int];
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  function automatic longint unsigned named_seed(string name);
+    case (name)
+      "loop":     return 64'h0000_5358_1001;
+      "fas_emul": return 64'h0000_5358_1002;
+      "slip":     return 64'h0000_5358_1003;
+      "burst":    return 64'h0000_5358_1004;
+      "bank":     return 64'h0000_5358_1005;
+      "miscorr":  return 64'h0000_5358_1006;
+      "toggle":   return 64'h0000_5358_1007;
+      "reset":    return 64'h0000_5358_1008;
+      "gaps":     return 64'h0000_5358_1009;
+      "bercurve": return 64'h0000_5358_100A;
+      default:    return 64'h0000_5358_10FF;
+    endcase
+  endfunction
+
+  function automatic void configure();
+    string pattern_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "loop";
+    if (!$value$plusargs("TARGET_NAME=%s", target_name)) target_name = "tb-top";
+    if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "nominal";
+    if (!$value$plusargs("SF=%d", superframes)) superframes = 8;
+    if (!$value$plusargs("CLEAN=%d", clean_superframes)) clean_superframes = 0;
+    if (!$value$plusargs("OFFSET=%d", byte_offset)) byte_offset = 13;
+    if (!$value$plusargs("BER=%f", ber)) ber = 0.0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = named_seed(test_name);
+    if (!$value$plusargs("SPAN=%d", curve_span)) curve_span = 10;
+    track_residual = 1'b1;
+    case (test_name)
+      "loop": begin
+        if (clean_superframes == 0) clean_superframes = superframes / 2;
+        if (ber == 0.0) ber = 1.0e-3;
+      end
+      "fas_emul": fas_emulation = 1'b1;
+      "slip": begin
+        track_residual = 1'b0;
+        if (superframes < 20) superframes = 20;
+      end
+      "burst": burst_test = 1'b1;
+      "toggle": begin
+        toggle_writes  = 1'b1;
+        track_residual = 1'b0;
+        pattern_name   = "maxgap";
+      end
+      "reset": begin
+        track_residual   = 1'b0;
+        force_first_word = 1'b1;
+      end
+      "bercurve": begin
+        curve_ber  = '{1.0e-4, 2.0e-4, 5.0e-4, 1.0e-3, 2.0e-3, 3.0e-3, 4.0e-3};
+        clean_superframes = 2;
+        superframes = clean_superframes + curve_span * curve_ber.size();
+      end
+      default: ;
+    endcase
+
+    pattern_kind   = pattern_code(pattern_name);
+    src_words_left = longint'(SX_SF_WORDS) * (superframes + 2) + SX_SF_WORDS / 2;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) begin
+      watchdog = 64'(src_words_left) * 14 / 10 + 4 * SX_D + 20000;
+      if (test_name == "reset") watchdog = watchdog + 2 * SX_D;
+    end
+
+    $display("test %s seed 0x%0h pattern %s superframes %0d ber %g offset %0d",
+             test_name, seed, pattern_name, superframes, ber, byte_offset);
+  endfunction
+
+  // Channel bit error rate for line superframe ordinal
+  function automatic real ber_for(int ordinal);
+    int point;
+    if (ordinal < clean_superframes) return 0.0;
+    if (curve_ber.size() != 0) begin
+      point = (ordinal - clean_superframes) / curve_span;
+      if (point >= curve_ber.size()) point = curve_ber.size() - 1;
+      return curve_ber[point];
+    end
+    return ber;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Planned errors
+  // ---------------------------------------------------------------------------
+  function automatic void plan_flip(int ordinal, int row, int col);
+    int     word;
+    int     bit_index;
+    longint key;
+    array_to_word(row, col, word, bit_index);
+    key = longint'(ordinal) * TB_SF_KEY + word;
+    if (!plan.exists(key)) plan[key] = '0;
+    plan[key][bit_index] = ~plan[key][bit_index];
+  endfunction
+
+  // Rows base + m * stride, one error each, crossing into one slope bank
+  function automatic void plan_row_set(int ordinal, int base, int stride, int count, int bank,
+                                       int errors);
+    int row;
+    for (int m = 0; m < count; m++) begin
+      row = base + m * stride;
+      for (int e = 0; e < errors; e++) plan_flip(ordinal, row, column_for_bank(row, 96 + 288 * e, bank));
+    end
+  endfunction
+
+  // Four errors in one row, one in each of four slope rows spaced by step
+  function automatic void plan_slope_set(int ordinal, int row, int col, int step);
+    for (int m = 0; m < 4; m++) plan_flip(ordinal, row, col + m * step);
+  endfunction
+
+  function automatic void plan_bank();
+    plan_row_set(2, 0, 1, 4, 5, 1);
+    plan_row_set(2, 5, 16, 4, 6, 1);
+    plan_row_set(2, 10, 32, 4, 7, 1);
+    plan_row_set(2, 135, 64, 4, 8, 1);
+    plan_row_set(2, 12, 128, 4, 9, 1);
+    plan_row_set(2, 300, 1, 1, 10, 3);
+    plan_row_set(2, 301, 1, 2, 11, 3);
+    plan_row_set(2, 40, 256, 2, 12, 2);
+
+    plan_slope_set(3, 50, 300, 1);
+    plan_slope_set(3, 77, 70, 64);
+    plan_slope_set(3, 160, 80, 128);
+    plan_slope_set(3, 230, 90, 256);
+    plan_slope_set(3, 311, 384, 16);
+  endfunction
+
+  function automatic void plan_burst();
+    for (int row = 0; row < SX_ROWS; row++) begin
+      plan_flip(2, row, column_for_bank(row, 112, 9));
+      plan_flip(2, row, column_for_bank(row, 400, 9));
+      plan_flip(2, row, column_for_bank(row, 704, 9));
+    end
+    burst_sf[2] = 1'b1;
+  endfunction
+
+  function automatic void plan_miscorr();
+    int    file;
+    int    rows[6];
+    int    used;
+    int    errors[4];
+    int    roots[3];
+    string line;
+    rows = '{7, 200, 333, 401, 450, 499};
+    used = 0;
+    file = $fopen({cases_dir, "/miscorr.txt"}, "r");
+    tally.check("miscorr cases read", file != 0, "cannot open miscorr.txt");
+    if (file == 0) return;
+    while (used < 6 && $fgets(line, file) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d %d", errors[0], errors[1], errors[2], errors[3],
+                  roots[0], roots[1], roots[2]) != 7)
+        continue;
+      foreach (errors[e]) plan_flip(2, rows[used], errors[e]);
+      used++;
+    end
+    $fclose(file);
+    tally.check("miscorr cases read", used == 6, $sformatf("%0d patterns", used));
+  endfunction
+
+  function automatic int plan_bits();
+    int count;
+    count = 0;
+    foreach (plan[key]) count += popcount256(plan[key]);
+    return count;
+  endfunction
+
+  // One-byte slips in frames 0 to 3 of widely spaced superframes
+  function automatic void plan_slips();
+    slip_plan[2]  = 0;
+    slip_plan[7]  = 1;
+    slip_plan[12] = 2;
+    slip_plan[17] = 3;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset of the bench state
+  // ---------------------------------------------------------------------------
+  function automatic void reset_bench();
+    sx_m_reset();
+    foreach (rx_valid_ring[index]) begin
+      rx_valid_ring[index] = 1'b0;
+      tx_valid_ring[index] = 1'b0;
+    end
+    channel.clear(byte_offset);
+    ctrl_q         = CTRL_RESET;
+    lof_q          = LOF_RESET;
+    src_index      = 0;
+    src_frame_word = -1;
+    first_sof      = -1;
+    tx_index       = 0;
+    tx_sf          = -1;
+    tx_sf_start    = 0;
+    first_sf_start = -1;
+    rx_index       = 0;
+    out_index      = 0;
+    toggle_due     = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transmit side word tracking and channel
+  // ---------------------------------------------------------------------------
+  function automatic bit carry_tx_word(input bit [255:0] word, output bit [255:0] rx_word);
+    longint frame_word;
+    longint key;
+    int     sf_word;
+    int     slot;
+    bit     [255:0] flips;
+    longint errors_before;
+
+    frame_word = (first_sof < 0 || tx_index < first_sof) ? -1 : (tx_index - first_sof) % SX_FRAME_WORDS;
+
+    // Superframe start on MFAS[1:0] = 0
+    if (frame_word == 0 && word[201:200] == 2'b00) begin
+      tx_sf       = tx_sf_count;
+      tx_sf_count = tx_sf_count + 1;
+      tx_sf_start = tx_index;
+      if (first_sf_start < 0) first_sf_start = tx_index;
+      sf_ber[tx_sf] = ber_for(tx_sf);
+      channel.ber   = sf_ber[tx_sf];
+    end
+    sf_word = (tx_sf >= 0 && tx_index - tx_sf_start < SX_SF_WORDS) ? int'(tx_index - tx_sf_start) : -1;
+
+    // Planned errors and slips
+    flips = '0;
+    if (sf_word >= 0) begin
+      key = longint'(tx_sf) * TB_SF_KEY + sf_word;
+      if (plan.exists(key)) begin
+        flips = plan[key];
+        planned_bits += popcount256(flips);
+      end
+      if (slip_plan.exists(tx_sf) && sf_word == slip_plan[tx_sf] * SX_FRAME_WORDS + 200) begin
+        channel.slip      = (slip_plan[tx_sf] % 2 == 0) ? -1 : 1;
+        channel.slip_byte = 5;
+      end
+      if (toggle_writes && sf_word == 1000) toggle_due = 1'b1;
+    end
+
+    slot                 = int'(tx_index % TB_REF_RING);
+    ref_word[slot]       = word;
+    ref_sf[slot]         = sf_word >= 0 ? tx_sf : -1;
+    ref_sf_word[slot]    = sf_word;
+    errors_before        = longint'(channel.bit_errors);
+    carry_tx_word        = channel.carry(word, int'(frame_word), flips, rx_word);
+    if (sf_word >= 0) begin
+      if (!sf_channel.exists(tx_sf)) sf_channel[tx_sf] = 0;
+      sf_channel[tx_sf] += longint'(channel.bit_errors) - errors_before;
+    end
+    tx_index = tx_index + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Receive side comparison
+  // ---------------------------------------------------------------------------
+  function automatic void check_rx_word();
+    bit [255:0] expected;
+    int         expected_sof;
+    int         got;
+    bit         match;
+    int         slot;
+    int         sf;
+    int         sf_word;
+
+    got = sx_m_rx_pop(expected, expected_sof);
+    sf  = -1;
+    if (out_index >= 1) begin
+      slot    = int'((out_index - 1) % TB_REF_RING);
+      sf      = ref_sf[slot];
+      sf_word = ref_sf_word[slot];
+    end
+
+    if (got == 0) begin
+      if (draining) tail_words++;
+      else tally.check("rx model word ready", 1'b0, $sformatf("sys_rx word %0d", out_index));
+    end else begin
+      match = expected == sys_rx_data;
+      compared_rx++;
+      if ((expected_sof != 0) == sys_rx_sof) tally.pass("sys_rx_sof");
+      else
+        tally.check("sys_rx_sof", 1'b0, $sformatf("word %0d sof %0d expected %0d", out_index,
+                                                  sys_rx_sof, expected_sof));
+      if (burst_test && sf >= 0 && burst_sf.exists(sf) && !match) burst_mismatch++;
+      else if (match) tally.pass("rx words bit-exact");
+      else
+        tally.check("rx words bit-exact", 1'b0,
+                    $sformatf("word %0d line superframe %0d word %0d cycle %0d, %s", out_index, sf,
+                              sf >= 0 ? sf_word : -1, cycle, diff_bits(sys_rx_data, expected)));
+      if (!match) sf_mismatch[sf] = (sf_mismatch.exists(sf) ? sf_mismatch[sf] : 0) + 1;
+    end
+
+    // Residual errors against the transmitted word
+    if (track_residual && out_index >= 1) begin
+      if (sf >= 0) begin
+        if (!sf_words.exists(sf)) begin
+          sf_words[sf]    = 0;
+          sf_sofs[sf]     = 0;
+          sf_residual[sf] = 0;
+        end
+        sf_words[sf]++;
+        if (sys_rx_sof && sf_word % SX_FRAME_WORDS == 0) sf_sofs[sf]++;
+        sf_residual[sf] += popcount256(sys_rx_data ^ ref_word[slot]);
+      end
+      if (sys_rx_sof && (sf < 0 || sf_word % SX_FRAME_WORDS != 0)) sof_misplaced++;
+    end
+    out_index++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock edge
+  // ---------------------------------------------------------------------------
+  function automatic void tick();
+    bit         active;
+    bit   [1:0] sync_next;
+    bit         next_tx_valid;
+    bit [255:0] next_tx_data;
+    int         next_tx_sof;
+    bit         next_rx_valid;
+    bit [255:0] next_rx_data;
+    bit [255:0] expected;
+    int         got;
+    int         ring_slot;
+    bit         exp_valid;
+    sx_apb_op   op;
+    bit         apb_psel;
+    bit         apb_penable;
+    bit         apb_pwrite;
+    bit  [11:0] apb_paddr;
+    bit  [31:0] apb_pwdata;
+    int         sf_position;
+
+    cycle     = cycle + 1;
+    active    = rst_n && sync[1];
+    sync_next = rst_n ? {sync[0], 1'b1} : 2'b00;
+    ring_slot = int'(cycle % TB_RING);
+
+    // Reset
+    if (!rst_n) begin
+      if (!reset_seen) reset_bench();
+      reset_seen = 1'b1;
+      if (!sys_rx_valid && !line_tx_valid && prdata == '0) tally.pass("outputs quiet in reset");
+      else tally.check("outputs quiet in reset", 1'b0, $sformatf("cycle %0d", cycle));
+    end else begin
+      reset_seen = 1'b0;
+    end
+
+    // Inputs sampled at this edge
+    rx_valid_ring[ring_slot] = active && line_rx_valid;
+    tx_valid_ring[ring_slot] = active && sys_tx_valid;
+    if (active && line_rx_valid) begin
+      sx_m_rx_push(line_rx_data, int'(ctrl_q), int'(lof_q));
+      rx_index++;
+    end
+    if (active && sys_tx_valid) begin
+      sx_m_tx_push(sys_tx_data, int'(sys_tx_sof), int'(ctrl_q));
+      if (sys_tx_sof && first_sof < 0) first_sof = src_index;
+      src_index++;
+    end
+
+    // Outputs sampled at this edge
+    next_rx_valid = 1'b0;
+    next_rx_data  = '0;
+    if (rst_n) begin
+      exp_valid = rx_valid_ring[int'((cycle + TB_RING - SX_D) % TB_RING)];
+      if (sys_rx_valid == exp_valid) tally.pass("rx valid at D");
+      else
+        tally.check("rx valid at D", 1'b0, $sformatf("cycle %0d sys_rx_valid %0d expected %0d",
+                                                     cycle, sys_rx_valid, exp_valid));
+      exp_valid = tx_valid_ring[int'((cycle + TB_RING - SX_D_ENC) % TB_RING)];
+      if (line_tx_valid == exp_valid) tally.pass("tx valid at D_enc");
+      else
+        tally.check("tx valid at D_enc", 1'b0, $sformatf("cycle %0d line_tx_valid %0d expected %0d",
+                                                         cycle, line_tx_valid, exp_valid));
+
+      if (sys_rx_valid) check_rx_word();
+
+      if (line_tx_valid) begin
+        got = sx_m_tx_pop(expected);
+        if (got != 0) compared_tx++;
+        if (got == 0 && draining) tx_tail_words++;
+        else if (got != 0 && expected == line_tx_data) tally.pass("tx words bit-exact");
+        else
+          tally.check("tx words bit-exact", 1'b0,
+                      $sformatf("line_tx word %0d cycle %0d model %0d, %s", tx_index, cycle, got,
+                                diff_bits(line_tx_data, expected)));
+        next_rx_valid = carry_tx_word(line_tx_data, next_rx_data);
+      end
+    end
+
+    // APB access phase
+    if (apb.phase == 2) begin
+      op = apb.complete(active, prdata, pslverr);
+      if (active && op.write && op.addr == ADDR_CTRL) ctrl_q = op.wdata & 32'h3;
+      if (active && op.write && op.addr == ADDR_LOF) lof_q = op.wdata & 32'hFFFF;
+    end
+
+    // Control writes away from both superframe starts
+    if (toggle_due && first_sf_start >= 0) begin
+      sf_position = int'((src_index - first_sf_start) % SX_SF_WORDS);
+      if (sf_position > 16 && sf_position < SX_SF_WORDS - 16) begin
+        apb.write(ADDR_CTRL, (tx_sf % 2 == 0) ? ctrl_q ^ 32'h2 : ctrl_q ^ 32'h1);
+        toggle_due  = 1'b0;
+        ctrl_writes = ctrl_writes + 1;
+      end
+    end
+
+    // Next transmit word
+    next_tx_valid = traffic_on && src_words_left > 0 && pattern.next();
+    if (force_first_word && rst_n && sync == 2'b01) next_tx_valid = 1'b1;
+    next_tx_data = '0;
+    next_tx_sof  = 0;
+    if (next_tx_valid) begin
+      sx_m_src_word(next_tx_data, next_tx_sof);
+      src_words_left--;
+      if (next_tx_sof != 0) begin
+        src_frame_word = 0;
+        src_frames++;
+      end else if (src_frame_word >= 0) begin
+        src_frame_word++;
+      end
+      if (fas_emulation && src_frames > 8) begin
+        if (src_frame_word == 100) next_tx_data[255-8*13-:48] = 48'hF6F6F6_282828;
+        if (src_frame_word == 200) next_tx_data[255-:48] = 48'hF6F6F6_282828;
+        if (src_frame_word == 300) next_tx_data[23:0] = 24'hF6F6F6;
+        if (src_frame_word == 301) next_tx_data[255-:24] = 24'h282828;
+      end
+    end
+
+    // First edge after reset ends gets a word on both inputs
+    if (force_first_word && rst_n && sync == 2'b01) begin
+      next_rx_valid = 1'b1;
+      next_rx_data  = {8{32'hA5C3_0F96}};
+    end
+
+    apb.drive(rst_n, apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata);
+
+    sys_tx_valid  <= next_tx_valid;
+    sys_tx_data   <= next_tx_data;
+    sys_tx_sof    <= next_tx_sof != 0;
+    line_rx_valid <= next_rx_valid;
+    line_rx_data  <= next_rx_data;
+    psel          <= apb_psel;
+    penable       <= apb_penable;
+    pwrite        <= apb_pwrite;
+    paddr         <= apb_paddr;
+    pwdata        <= apb_pwdata;
+    sync           = sync_next;
+  endfunction
+
+  always @(posedge clk) begin
+    tick();
+    if (cycle > watchdog) begin
+      tally.check("watchdog", 1'b0, $sformatf("%0d cycles", watchdog));
+      tally.finish();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence helpers
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_apb();
+    while (!apb.idle()) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Final checks
+  // ---------------------------------------------------------------------------
+  task automatic final_checks();
+    longint dut_count[CNT_COUNT];
+    longint model_count;
+    bit     counters_comparable;
+    int     status;
+
+    apb.read(ADDR_ID, "id");
+    apb.read(ADDR_CONFIG, "config");
+    for (int index = 0; index < CNT_COUNT; index++)
+      apb.read(ADDR_CNT + 12'(4 * index), counter_name(index));
+    apb.read(ADDR_STATUS, "status");
+    apb.read(ADDR_ALARM, "alarm");
+    apb.read(12'h018, "unmapped");
+    wait_apb();
+
+    tally.check("ID register", apb.done("id") && apb.rdata["id"] == ID_VALUE,
+                $sformatf("0x%h", apb.rdata["id"]));
+    tally.check("CONFIG register", apb.done("config") && apb.rdata["config"] ==
+                {24'd0, 4'(DEC_ENGINES), 4'(ITERATIONS)}, $sformatf("0x%h", apb.rdata["config"]));
+    tally.check("unmapped address error", apb.done("unmapped") && apb.slverr["unmapped"], "");
+
+    for (int index = 0; index < CNT_COUNT; index++)
+      dut_count[index] = longint'(apb.rdata[counter_name(index)]);
+
+    // A refused correction leaves the model, which never refuses, so only the
+    // superframe counts stay comparable after one.
+    counters_comparable = !(burst_test && dut_count[CNT_DROPPED] != 0);
+    for (int index = 0; index < CNT_COUNT; index++) begin
+      model_count = sx_m_counter(index);
+      if (counters_comparable || index >= CNT_FLUSHED)
+        tally.check({"counter ", counter_name(index)}, dut_count[index] == model_count,
+                    $sformatf("dut %0d model %0d", dut_count[index], model_count));
+      $display("%-14s dut %12s model %12s", counter_name(index), $sformatf("%0d", dut_count[index]),
+               $sformatf("%0d", model_count));
+    end
+
+    status = sx_m_rx_status();
+    tally.check("STATUS receive bits", apb.rdata["status"][2:0] == 3'(status),
+                $sformatf("dut 0x%h model 0x%h", apb.rdata["status"], status));
+    $display("STATUS 0x%h ALARM 0x%h", apb.rdata["status"], apb.rdata["alarm"]);
+
+    // Test specific
+    case (test_name)
+      "slip": begin
+        tally.check("slip alarm", apb.rdata["alarm"][ALARM_SLIP], "");
+        tally.check("slipped superframes flushed", dut_count[CNT_FLUSHED] >= 4,
+                    $sformatf("%0d flushed", dut_count[CNT_FLUSHED]));
+      end
+      "fas_emul": begin
+        tally.check("no slip from FAS emulation", !apb.rdata["alarm"][ALARM_SLIP], "");
+        tally.check("no flush from FAS emulation", dut_count[CNT_FLUSHED] == 0, "");
+      end
+      "burst": begin
+        tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
+                    $sformatf("%0d of %0d", planned_bits, plan_bits()));
+        tally.check("burst refusals counted", dut_count[CNT_DROPPED] != 0 &&
+                    apb.rdata["alarm"][ALARM_DROP], $sformatf("%0d refused", dut_count[CNT_DROPPED]));
+        tally.check("mismatch only where refused", burst_mismatch == 0 ||
+                    dut_count[CNT_DROPPED] != 0, $sformatf("%0d words", burst_mismatch));
+        $display("burst superframe words differing from the model: %0d", burst_mismatch);
+      end
+      "toggle": begin
+        tally.check("CTRL toggled every superframe", ctrl_writes + 3 >= superframes,
+                    $sformatf("%0d writes", ctrl_writes));
+      end
+      "bank", "miscorr": begin
+        tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
+                    $sformatf("%0d of %0d", planned_bits, plan_bits()));
+      end
+      "reset": begin
+        tally.check("APB write in reset ignored", apb.done("ctrl_in_reset") &&
+                    !apb.accepted["ctrl_in_reset"], "");
+        tally.check("APB read at end of reset", apb.done("id_first") && apb.accepted["id_first"] &&
+                    apb.rdata["id_first"] == ID_VALUE, $sformatf("0x%h", apb.rdata["id_first"]));
+        tally.check("CTRL reset value", apb.done("ctrl_after") && apb.rdata["ctrl_after"] ==
+                    CTRL_RESET, $sformatf("0x%h", apb.rdata["ctrl_after"]));
+      end
+      default: ;
+    endcase
+    if (test_name != "burst" && test_name != "toggle")
+      tally.check("no refused correction", dut_count[CNT_DROPPED] == 0,
+                  $sformatf("%0d refused", dut_count[CNT_DROPPED]));
+
+    foreach (sf_mismatch[sf])
+      $display("line superframe %0d: %0d sys_rx words differ from the model", sf, sf_mismatch[sf]);
+    tally.check("words compared", compared_rx > 0 && compared_tx > 0,
+                $sformatf("rx %0d tx %0d", compared_rx, compared_tx));
+    $display("compared rx %0d tx %0d words, tail words without a model word rx %0d tx %0d",
+             compared_rx, compared_tx, tail_words, tx_tail_words);
+    if (track_residual) residual_report(dut_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Residual errors and targets
+  // ---------------------------------------------------------------------------
+  task automatic residual_report(longint dut_count[CNT_COUNT]);
+    longint decoded;
+    longint noisy;
+    longint residual;
+    longint noisy_residual;
+    longint channel_bits;
+    bit     timing_ok;
+    bit     target3;
+    real    point;
+    longint point_sf;
+    longint point_bits;
+    longint point_residual;
+    longint point_failed;
+
+    decoded        = 0;
+    noisy          = 0;
+    residual       = 0;
+    noisy_residual = 0;
+    channel_bits   = 0;
+    foreach (sf_words[sf]) begin
+      if (sf_words[sf] != SX_SF_WORDS || sf_sofs[sf] != SX_SF_FRAMES) continue;
+      decoded++;
+      residual += sf_residual[sf];
+      if (sf_ber[sf] > 0.0) begin
+        noisy++;
+        noisy_residual += sf_residual[sf];
+        channel_bits += sf_channel.exists(sf) ? sf_channel[sf] : 0;
+      end
+    end
+    $display("line superframes %0d", tx_sf_count);
+    $display("superframes decoded %0d, with channel errors %0d, channel bit errors %0d, residual %0d",
+             decoded, noisy, channel_bits, residual);
+    tally.check("sys_rx_sof placement", sof_misplaced == 0, $sformatf("%0d misplaced", sof_misplaced));
+
+    if (curve_ber.size() != 0) begin
+      $display("");
+      $display("%10s %12s %14s %14s %14s", "BER", "superframes", "channel bits", "residual bits",
+               "failed frames");
+      foreach (curve_ber[index]) begin
+        point          = curve_ber[index];
+        point_sf       = 0;
+        point_bits     = 0;
+        point_residual = 0;
+        point_failed   = 0;
+        foreach (sf_words[sf]) begin
+          if (sf_words[sf] != SX_SF_WORDS || sf_ber[sf] != point) continue;
+          point_sf++;
+          point_bits += sf_channel.exists(sf) ? sf_channel[sf] : 0;
+          point_residual += sf_residual[sf];
+          if (sf_residual[sf] != 0) point_failed++;
+        end
+        $display("%10s %12s %14s %14s %14s", $sformatf("%.1e", point), $sformatf("%0d", point_sf),
+                 $sformatf("%0d", point_bits), $sformatf("%0d", point_residual),
+                 $sformatf("%0d", point_failed));
+      end
+      return;
+    end
+
+    if (test_name == "burst" || test_name == "bank" || test_name == "miscorr") return;
+
+    timing_ok = tally.ok("rx valid at D") && tally.ok("tx valid at D_enc") &&
+        tally.ok("rx words bit-exact") && tally.ok("tx words bit-exact");
+    $display("target 1 (%s): %s, every word at D and D_enc and equal to the model",
+             target_name, verdict(timing_ok));
+    if (pattern_kind == PAT_FULL)
+      $display("target 2 (%s): %s, %0d back-to-back superframes decoded at 100 %% valid",
+               target_name, verdict(timing_ok && decoded >= 2), decoded);
+    if (noisy != 0) begin
+      target3 = noisy_residual == 0;
+      tally.check("zero residual errors", target3, $sformatf("%0d residual bits", noisy_residual));
+      $display("target 3 (%s): %s, %0d superframes at BER %g, %0d residual bits", target_name,
+               verdict(target3), noisy, ber, noisy_residual);
+      if (noisy < 200) $display("target 3 is only met by a run of 200 superframes or more");
+      $display("target 4 (%s): %s, %0d refused corrections at DEC_ENGINES %0d", target_name,
+               verdict(dut_count[CNT_DROPPED] == 0), dut_count[CNT_DROPPED], DEC_ENGINES);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    tally   = new();
+    channel = new();
+    apb     = new();
+    configure();
+    pattern = new(pattern_kind);
+    rng     = new(seed);
+
+    sx_m_init(ITERATIONS);
+    sx_m_src_seed(longint'(seed));
+    sx_m_bsc_seed(longint'(seed ^ 64'h5BD1_E995_0000_0001));
+    case (test_name)
+      "bank":    plan_bank();
+      "burst":   plan_burst();
+      "miscorr": plan_miscorr();
+      "slip":    plan_slips();
+      default:   ;
+    endcase
+
+    sys_tx_valid  = 1'b0;
+    sys_tx_data   = '0;
+    sys_tx_sof    = 1'b0;
+    line_rx_valid = 1'b0;
+    line_rx_data  = '0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+
+    // Give the asynchronous reset a falling edge before the first clock edge
+    rst_n = 1'b1;
+    #0.5;
+    rst_n = 1'b0;
+    wait_cycles(8);
+    rst_n      <= 1'b1;
+    traffic_on = 1'b1;
+
+    if (test_name == "reset") begin
+      wait_cycles(3 * SX_SF_MAX_CYCLES + rng.below(SX_SF_WORDS));
+      apb.write(ADDR_CTRL, 32'h2, "ctrl_in_reset", 1'b1);
+      rst_n <= 1'b0;
+      wait_cycles(12);
+      apb.read(ADDR_ID, "id_first");
+      apb.read(ADDR_CTRL, "ctrl_after");
+      rst_n <= 1'b1;
+    end
+
+    while (src_words_left > 0) @(posedge clk);
+    traffic_on = 1'b0;
+    draining   = 1'b1;
+    wait_cycles(SX_D_ENC + SX_D + 64);
+    final_checks();
+    tally.finish();
+  end
+
+endmodule

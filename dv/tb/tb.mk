@@ -1,0 +1,122 @@
+# =============================================================================
+# tb.mk : sx_top and sx_rxc testbench targets
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+TB_ROOT       ?= .
+TB_BUILD      ?= $(TB_ROOT)/build/tb
+ITERATIONS    ?= 4
+DEC_ENGINES   ?= 4
+TB_VERILATOR  ?= verilator
+TB_JOBS       ?= 8
+TB_SEED       ?= 7
+
+TB_RTL        ?= $(sort $(wildcard $(TB_ROOT)/rtl/*.v))
+TB_RAM_MODELS ?= $(sort $(wildcard $(TB_ROOT)/dv/ram_models/*.v))
+TB_CHECKERS   ?= $(sort $(wildcard $(TB_ROOT)/dv/checkers/*.sv))
+TB_RXC_CHK    ?= $(filter-out %/sx_top_chk.sv %/sx_aln_chk.sv %/sx_aln_rx_chk.sv %/sx_aln_tx_chk.sv \
+                   %/sx_enc_chk.sv %/sx_csr_chk.sv,$(TB_CHECKERS))
+TB_MODEL_SRC  ?= $(filter-out %_cli.c,$(sort $(wildcard $(TB_ROOT)/dv/model/*.c)))
+
+TB_DIR        := $(TB_ROOT)/dv/tb
+TB_PKG        := $(TB_DIR)/sx_tb_pkg.sv
+TB_C          := $(TB_DIR)/sx_tb_exit.cpp
+TB_CASES      := $(TB_ROOT)/dv/tests/cases
+
+TB_FLAGS      := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
+                 --timescale 1ns/1ps --output-split-cfuncs 5000 \
+                 -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(TB_JOBS) \
+                 -I$(TB_ROOT)/rtl/include -I$(TB_ROOT)/rtl/tables \
+                 -CFLAGS "-O2 -I$(abspath $(TB_ROOT)/dv/model)"
+TB_RUN_ARGS   := +CASES=$(TB_CASES) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+                 +verilator+error+limit+10000000
+
+tb_top_bin     = $(TB_BUILD)/top_i$(1)_e$(2)/Vsx_top_tb
+tb_rxc_bin     = $(TB_BUILD)/rxc_i$(1)_e$(2)/Vsx_rxc_tb
+TB_TOP         = $(call tb_top_bin,$(ITERATIONS),$(DEC_ENGINES))
+TB_RXC         = $(call tb_rxc_bin,$(ITERATIONS),$(DEC_ENGINES))
+
+# Run one test: $(1) target name, $(2) binary, $(3) plusargs
+define tb_run
+	@mkdir -p $(TB_BUILD)/logs
+	@$(2) +TARGET_NAME=$(1) $(TB_RUN_ARGS) $(3) > $(TB_BUILD)/logs/$(1).log 2>&1; \
+	  rc=$$?; grep -E '^(target|FAIL)' $(TB_BUILD)/logs/$(1).log; \
+	  echo "$(1): `tail -n 1 $(TB_BUILD)/logs/$(1).log`"; exit $$rc
+endef
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+TB_TOP_SRC := $(TB_PKG) $(TB_CHECKERS) $(TB_DIR)/sx_top_tb.sv $(TB_RTL) $(TB_RAM_MODELS)
+TB_RXC_SRC := $(TB_PKG) $(TB_RXC_CHK) $(TB_DIR)/sx_rxc_tb.sv $(TB_RTL) $(TB_RAM_MODELS)
+
+$(TB_BUILD)/top_i%/Vsx_top_tb: $(TB_TOP_SRC) $(TB_C) $(TB_MODEL_SRC)
+	@mkdir -p $(dir $@)
+	$(TB_VERILATOR) $(TB_FLAGS) --top-module sx_top_tb -Mdir $(dir $@) -o Vsx_top_tb \
+	  -GITERATIONS=$(word 1,$(subst _e, ,$*)) -GDEC_ENGINES=$(word 2,$(subst _e, ,$*)) \
+	  $(TB_TOP_SRC) $(abspath $(TB_C) $(TB_MODEL_SRC)) > $(dir $@)build.log 2>&1 \
+	  || (tail -n 40 $(dir $@)build.log; exit 1)
+
+$(TB_BUILD)/rxc_i%/Vsx_rxc_tb: $(TB_RXC_SRC) $(TB_C) $(TB_MODEL_SRC)
+	@mkdir -p $(dir $@)
+	$(TB_VERILATOR) $(TB_FLAGS) --top-module sx_rxc_tb -Mdir $(dir $@) -o Vsx_rxc_tb \
+	  -GITERATIONS=$(word 1,$(subst _e, ,$*)) -GDEC_ENGINES=$(word 2,$(subst _e, ,$*)) \
+	  $(TB_RXC_SRC) $(abspath $(TB_C) $(TB_MODEL_SRC)) > $(dir $@)build.log 2>&1 \
+	  || (tail -n 40 $(dir $@)build.log; exit 1)
+
+.PHONY: tb-build
+tb-build: $(TB_TOP) $(TB_RXC) $(call tb_top_bin,$(ITERATIONS),8)
+
+# -----------------------------------------------------------------------------
+# sx_top tests
+# -----------------------------------------------------------------------------
+TB_TOP_TESTS := loop fas_emul slip burst bank miscorr toggle reset
+TB_GAPS      := full nominal maxgap fourfive
+
+.PHONY: $(addprefix tb-top-,$(TB_TOP_TESTS)) $(addprefix tb-top-gaps-,$(TB_GAPS))
+
+$(addprefix tb-top-,$(TB_TOP_TESTS)): tb-top-%: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=$*)
+
+$(addprefix tb-top-gaps-,$(TB_GAPS)): tb-top-gaps-%: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=gaps +PATTERN=$* +SF=5)
+
+.PHONY: tb-top-target4
+tb-top-target4: $(call tb_top_bin,$(ITERATIONS),8)
+	$(call tb_run,$@,$(call tb_top_bin,$(ITERATIONS),8),+TEST=loop)
+
+# Outside CI
+.PHONY: tb-top-target3 tb-top-bercurve
+tb-top-target3: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=loop +SF=202 +CLEAN=2 +BER=1e-3 +PATTERN=nominal)
+
+tb-top-bercurve: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=bercurve +SPAN=20)
+
+# -----------------------------------------------------------------------------
+# sx_rxc tests
+# -----------------------------------------------------------------------------
+TB_RXC_TESTS := ber burst bank miscorr flush ones reset
+
+.PHONY: $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,$(TB_GAPS))
+
+$(addprefix tb-rxc-,$(TB_RXC_TESTS)): tb-rxc-%: $(TB_RXC)
+	$(call tb_run,$@,$(TB_RXC),+TEST=$*)
+
+$(addprefix tb-rxc-gaps-,$(TB_GAPS)): tb-rxc-gaps-%: $(TB_RXC)
+	$(call tb_run,$@,$(TB_RXC),+TEST=gaps +PATTERN=$*)
+
+# -----------------------------------------------------------------------------
+# Suites
+# -----------------------------------------------------------------------------
+TB_CI := $(addprefix tb-top-,$(TB_TOP_TESTS)) tb-top-gaps-full tb-top-gaps-maxgap \
+         tb-top-gaps-fourfive tb-top-target4 \
+         $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap)
+
+.PHONY: tb-test tb-long
+tb-test:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory $(TB_CI)
+
+tb-long: tb-top-target3 tb-top-bercurve
