@@ -74,6 +74,7 @@ module sx_ilv #(
 
   sx_ilv_store u_info_store (
       .clk          (clk),
+      .rst_n        (rst_n),
       .store_wr_en  (wr_info_en),
       .store_wr_addr(wr_info_addr),
       .store_wr_data(wr_info_data),
@@ -89,6 +90,7 @@ module sx_ilv #(
     if (TX == 0) begin : g_fec_store
       sx_ilv_store u_fec_store (
           .clk          (clk),
+          .rst_n        (rst_n),
           .store_wr_en  (wr_fec_en),
           .store_wr_addr(wr_fec_addr),
           .store_wr_data(wr_fec_data),

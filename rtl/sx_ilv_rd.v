@@ -58,11 +58,20 @@ module sx_ilv_rd #(
 
   wire                  rd_end;
   wire                  rd_go;
+  wire                  rd_active_next;
   wire [SX_GROUP_W-1:0] rd_group_next;
+  wire [ SX_SBLK_W-1:0] rd_sblk_next;
+  wire                  rd_half_next;
+  wire                  rd_parity_next;
 
-  assign rd_end        = rd_active_q & (rd_sblk_q == SBLK_LAST) & rd_half_q;
-  assign rd_go         = (rd_tokens_q != {TOKEN_W{1'b0}}) & (~rd_active_q | rd_end);
+  assign rd_end = rd_active_q & (rd_sblk_q == SBLK_LAST) & rd_half_q;
+  assign rd_go = (rd_tokens_q != {TOKEN_W{1'b0}}) & (~rd_active_q | rd_end);
+  assign rd_active_next = rd_go | (rd_active_q & ~rd_end);
   assign rd_group_next = rd_end ? rd_group_q - 1'b1 : rd_group_q;
+  assign {rd_sblk_next, rd_half_next} = rd_go ? {(SX_SBLK_W + 1) {1'b0}} :
+                                        rd_active_q ? {rd_sblk_q, rd_half_q} + 1'b1 :
+                                        {rd_sblk_q, rd_half_q};
+  assign rd_parity_next = (rd_group_next <= PARITY_GROUP_TOP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,13 +84,9 @@ module sx_ilv_rd #(
     end else begin
       rd_tokens_q <= rd_tokens_q + {1'b0, wr_tokens} - {{(TOKEN_W - 1) {1'b0}}, rd_go};
       rd_group_q  <= rd_group_next;
-      rd_active_q <= rd_go | (rd_active_q & ~rd_end);
-      if (rd_go) begin
-        rd_sblk_q <= {SX_SBLK_W{1'b0}};
-        rd_half_q <= 1'b0;
-      end else if (rd_active_q) begin
-        {rd_sblk_q, rd_half_q} <= {rd_sblk_q, rd_half_q} + 1'b1;
-      end
+      rd_active_q <= rd_active_next;
+      rd_sblk_q   <= rd_sblk_next;
+      rd_half_q   <= rd_half_next;
       if (rd_go & (rd_group_next == GROUP_FIRST)) begin
         rd_set_q <= wr_set;
       end
@@ -94,17 +99,19 @@ module sx_ilv_rd #(
 
   wire rd_parity;
 
-  assign rd_parity  = (rd_group_q <= PARITY_GROUP_TOP);
-  assign rd_info_en = {SX_BANKS{rd_active_q & ~rd_parity}};
-  assign rd_fec_en  = {SX_BANKS{rd_active_q & rd_parity & (TX == 0)}};
+  assign rd_parity = (rd_group_q <= PARITY_GROUP_TOP);
 
-  // Bank k holds column c of sub-block b where c = b - k mod 16
+  // The stores register the request, so it is presented from the sequencer
+  // next state.
   genvar bank;
   generate
     for (bank = 0; bank < SX_BANKS; bank = bank + 1) begin : g_addr
-      wire [3:0] rd_col;
-      assign rd_col = rd_sblk_q - bank[3:0];
-      assign rd_addr[PAGE_ADDR_W*bank+:PAGE_ADDR_W] = {rd_group_q[0], rd_half_q, rd_col};
+      // Bank k holds column c of sub-block b where c = b - k mod 16
+      assign rd_info_en[bank] = rd_active_next & ~rd_parity_next;
+      assign rd_fec_en[bank] = rd_active_next & rd_parity_next & (TX == 0);
+      assign rd_addr[PAGE_ADDR_W*bank+:PAGE_ADDR_W] = {
+        rd_group_next[0], rd_half_next, rd_sblk_next - bank[SX_SBLK_W-1:0]
+      };
     end
   endgenerate
 
@@ -117,38 +124,100 @@ module sx_ilv_rd #(
   reg [ SX_SBLK_W-1:0] r1_sblk_q;
   reg                  r1_half_q;
   reg                  r1_set_q;
-  reg                  r1_parity_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid_q  <= 1'b0;
-      r1_group_q  <= {SX_GROUP_W{1'b0}};
-      r1_sblk_q   <= {SX_SBLK_W{1'b0}};
-      r1_half_q   <= 1'b0;
-      r1_set_q    <= 1'b0;
-      r1_parity_q <= 1'b0;
+      r1_valid_q <= 1'b0;
+      r1_group_q <= {SX_GROUP_W{1'b0}};
+      r1_sblk_q  <= {SX_SBLK_W{1'b0}};
+      r1_half_q  <= 1'b0;
+      r1_set_q   <= 1'b0;
     end else begin
-      r1_valid_q  <= rd_active_q;
-      r1_group_q  <= rd_group_q;
-      r1_sblk_q   <= rd_sblk_q;
-      r1_half_q   <= rd_half_q;
-      r1_set_q    <= rd_set_q;
-      r1_parity_q <= rd_parity;
+      r1_valid_q <= rd_active_q;
+      r1_group_q <= rd_group_q;
+      r1_sblk_q  <= rd_sblk_q;
+      r1_half_q  <= rd_half_q;
+      r1_set_q   <= rd_set_q;
     end
   end
+
+  // Column select and load enables, registered with the read. Column c takes
+  // bank (b - c) mod 16, held as one-hot picks, and each column owns its picks,
+  // parity selects and enables so that no flop drives more than about 64 loads.
+  wire [SX_LANES*SX_BANKS-1:0] r1_pick;
+  wire [         SX_BANKS-1:0] r1_parity;
+  wire [         SX_LANES-1:0] r1_low_load;
+  wire [         SX_LANES-1:0] r1_blk_load;
+
+  genvar sel_col;
+  generate
+    for (sel_col = 0; sel_col < SX_LANES; sel_col = sel_col + 1) begin : g_r1_sel
+      reg     [SX_BANKS-1:0] pick_q;
+      reg                    parity_q;
+      reg                    low_load_q;
+      reg                    blk_load_q;
+
+      integer                pick_bank;
+
+      (* keep *)
+      always @(posedge clk) begin
+        for (pick_bank = 0; pick_bank < SX_BANKS; pick_bank = pick_bank + 1) begin
+          pick_q[pick_bank] <= ((rd_sblk_q - sel_col[SX_SBLK_W-1:0]) == pick_bank[SX_SBLK_W-1:0]);
+        end
+        parity_q <= rd_parity;
+      end
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          low_load_q <= 1'b0;
+          blk_load_q <= 1'b0;
+        end else begin
+          low_load_q <= rd_active_q & ~rd_half_q;
+          blk_load_q <= rd_active_q & rd_half_q;
+        end
+      end
+
+      assign r1_pick[SX_BANKS*sel_col+:SX_BANKS] = pick_q;
+      assign r1_parity[sel_col] = parity_q;
+      assign r1_low_load[sel_col] = low_load_q;
+      assign r1_blk_load[sel_col] = blk_load_q;
+    end
+  endgenerate
 
   // Parity groups come from the FEC store, or are zero on transmit
   wire    [HALF_W-1:0] r1_bank_data;
   reg     [HALF_W-1:0] r1_cols;
-  reg     [       3:0] r1_bank;
   integer              col;
+  integer              src;
 
-  assign r1_bank_data = !r1_parity_q ? rd_info_data : (TX == 0) ? rd_fec_data : {HALF_W{1'b0}};
+  genvar data_bank;
+  generate
+    for (data_bank = 0; data_bank < SX_BANKS; data_bank = data_bank + 1) begin : g_bank_data
+      if (TX == 0) begin : g_rx
+        assign r1_bank_data[ENTRY_W*data_bank+:ENTRY_W] =
+            r1_parity[data_bank] ? rd_fec_data[ENTRY_W*data_bank+:ENTRY_W] :
+            rd_info_data[ENTRY_W*data_bank+:ENTRY_W];
+      end else begin : g_tx
+        assign r1_bank_data[ENTRY_W*data_bank+:ENTRY_W] =
+            {ENTRY_W{~r1_parity[data_bank]}} & rd_info_data[ENTRY_W*data_bank+:ENTRY_W];
+
+        // The transmit instance has no FEC store
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_fec;
+        assign unused_fec = ^rd_fec_data[ENTRY_W*data_bank+:ENTRY_W];
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
+    end
+  endgenerate
 
   always @(*) begin
+    r1_cols = {HALF_W{1'b0}};
     for (col = 0; col < SX_LANES; col = col + 1) begin
-      r1_bank = r1_sblk_q - col[3:0];
-      r1_cols[ENTRY_W*col+:ENTRY_W] = r1_bank_data[ENTRY_W*r1_bank+:ENTRY_W];
+      for (src = 0; src < SX_BANKS; src = src + 1) begin
+        r1_cols[ENTRY_W*col+:ENTRY_W] = r1_cols[ENTRY_W*col+:ENTRY_W] |
+            ({ENTRY_W{r1_pick[SX_BANKS*col+src]}} & r1_bank_data[ENTRY_W*src+:ENTRY_W]);
+      end
     end
   end
 
@@ -156,20 +225,25 @@ module sx_ilv_rd #(
   // Sub-block register
   // ===========================================================================
 
-  reg [    HALF_W-1:0] low_cols_q;
-  reg [   BLOCK_W-1:0] blk_cols_q;
-  reg                  blk_live_q;
-  reg                  blk_second_q;
-  reg [SX_GROUP_W-1:0] blk_group_q;
-  reg [ SX_SBLK_W-1:0] blk_sblk_q;
-  reg                  blk_set_q;
+  reg     [    HALF_W-1:0] low_cols_q;
+  reg     [   BLOCK_W-1:0] blk_cols_q;
+  reg                      blk_live_q;
+  reg                      blk_second_q;
+  reg     [SX_GROUP_W-1:0] blk_group_q;
+  reg     [ SX_SBLK_W-1:0] blk_sblk_q;
+  reg                      blk_set_q;
+
+  integer                  load_col;
 
   always @(posedge clk) begin
-    if (r1_valid_q & ~r1_half_q) begin
-      low_cols_q <= r1_cols;
-    end
-    if (r1_valid_q & r1_half_q) begin
-      blk_cols_q <= {r1_cols, low_cols_q};
+    for (load_col = 0; load_col < SX_LANES; load_col = load_col + 1) begin
+      if (r1_low_load[load_col]) begin
+        low_cols_q[ENTRY_W*load_col+:ENTRY_W] <= r1_cols[ENTRY_W*load_col+:ENTRY_W];
+      end
+      if (r1_blk_load[load_col]) begin
+        blk_cols_q[ENTRY_W*load_col+:ENTRY_W] <= low_cols_q[ENTRY_W*load_col+:ENTRY_W];
+        blk_cols_q[HALF_W+ENTRY_W*load_col+:ENTRY_W] <= r1_cols[ENTRY_W*load_col+:ENTRY_W];
+      end
     end
   end
 
@@ -190,6 +264,32 @@ module sx_ilv_rd #(
       end
     end
   end
+
+  // Lane copies of the half select and the output load enable
+  wire [SX_LANES-1:0] blk_half;
+  wire [SX_LANES-1:0] blk_out_load;
+
+  genvar copy_lane;
+  generate
+    for (copy_lane = 0; copy_lane < SX_LANES; copy_lane = copy_lane + 1) begin : g_blk_sel
+      reg half_q;
+      reg out_load_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          half_q     <= 1'b0;
+          out_load_q <= 1'b0;
+        end else begin
+          half_q     <= blk_live_q;
+          out_load_q <= (r1_valid_q & r1_half_q) | blk_live_q;
+        end
+      end
+
+      assign blk_half[copy_lane] = half_q;
+      assign blk_out_load[copy_lane] = out_load_q;
+    end
+  endgenerate
 
   // ===========================================================================
   // Segment select
@@ -212,7 +312,7 @@ module sx_ilv_rd #(
   always @(*) begin
     for (lane = 0; lane < SX_LANES; lane = lane + 1) begin
       for (colj = 0; colj < SX_GROUP_COLS; colj = colj + 1) begin
-        out_hor_bit = {out_half, lane[3:0]};
+        out_hor_bit = {blk_half[lane], lane[3:0]};
         out_slp_bit = out_hor_bit + colj[4:0] + 5'd1;
         out_hor_data[ENTRY_W*lane+colj] = blk_cols_q[ENTRY_W*colj+{27'd0, out_hor_bit}];
         out_slp_data[ENTRY_W*lane+colj] = blk_cols_q[ENTRY_W*colj+{27'd0, out_slp_bit}];
@@ -263,10 +363,14 @@ module sx_ilv_rd #(
     end
   end
 
+  integer out_lane;
+
   always @(posedge clk) begin
-    if (out_valid) begin
-      seg_hor_data_q <= out_hor_data;
-      seg_slp_data_q <= out_slp_data;
+    for (out_lane = 0; out_lane < SX_LANES; out_lane = out_lane + 1) begin
+      if (blk_out_load[out_lane]) begin
+        seg_hor_data_q[ENTRY_W*out_lane+:ENTRY_W] <= out_hor_data[ENTRY_W*out_lane+:ENTRY_W];
+        seg_slp_data_q[ENTRY_W*out_lane+:ENTRY_W] <= out_slp_data[ENTRY_W*out_lane+:ENTRY_W];
+      end
     end
   end
 

@@ -210,20 +210,21 @@ module sx_ilv_wr #(
     end
   end
 
+  // Loaded every cycle, because a word_take enable would fan out to some 300
+  // flops straight from the input decode. The write strobes above carry
+  // word_take, so a word that was not taken is never written.
   always @(posedge clk) begin
-    if (word_take) begin
-      w1_info_col_q      <= info_col_cur[5:0];
-      w1_info_quarter0_q <= slot0_quarter;
-      w1_info_quarter1_q <= slot1_quarter;
-      w1_fec_col0_q      <= slot0_fec_col;
-      w1_fec_col1_q      <= slot1_fec_col;
-      w1_fec_quarter0_q  <= slot0_fec_pos[1:0];
-      w1_fec_quarter1_q  <= slot1_fec_pos[1:0];
-      w1_fec_page0_q     <= ~otu_row_cur[3];
-      w1_fec_page1_q     <= ~slot1_row[3];
-      w1_fill_col_q      <= FILL_COL_BASE + {3'b000, pos_cur[3:2]};
-      w1_data_q          <= ilv_in_data;
-    end
+    w1_info_col_q      <= info_col_cur[5:0];
+    w1_info_quarter0_q <= slot0_quarter;
+    w1_info_quarter1_q <= slot1_quarter;
+    w1_fec_col0_q      <= slot0_fec_col;
+    w1_fec_col1_q      <= slot1_fec_col;
+    w1_fec_quarter0_q  <= slot0_fec_pos[1:0];
+    w1_fec_quarter1_q  <= slot1_fec_pos[1:0];
+    w1_fec_page0_q     <= ~otu_row_cur[3];
+    w1_fec_page1_q     <= ~slot1_row[3];
+    w1_fill_col_q      <= FILL_COL_BASE + {3'b000, pos_cur[3:2]};
+    w1_data_q          <= ilv_in_data;
   end
 
   assign wr_tokens = w1_tokens_q;

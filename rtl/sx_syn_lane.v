@@ -63,23 +63,24 @@ module sx_syn_lane #(
   reg               hor_a_fold_q;
   reg  [ADDR_W-1:0] hor_a_addr_q;
   reg  [ SYN_W-1:0] hor_a_term_q;
-  reg               hor_b_valid_q;
   reg               hor_b_set_q;
   reg               hor_b_start_q;
   reg               hor_b_fold_q;
-  reg  [ADDR_W-1:0] hor_b_addr_q;
   reg  [ SYN_W-1:0] hor_b_term_q;
 
-  // Segment term
+  // Segment term. Both forms are registered and the fold picks one a stage
+  // later, because the group decode is shared by all lanes and cannot drive
+  // 512 selects in the cycle.
   wire [ SYN_W-1:0] hor_term;
-  wire [ SYN_W-1:0] hor_term_plain;
   wire [ SYN_W-1:0] hor_term_last;
+  reg  [ SYN_W-1:0] hor_a_last_q;
 
-  assign hor_term_plain = mat_apply(SEG_MAT, seg_data);
+  assign hor_term      = (MODE != 0) ? seg_data : mat_apply(SEG_MAT, seg_data);
   assign hor_term_last = mat_apply(SX_SYN_S_LAST_SEG, seg_data);
 
-  assign hor_term = (MODE != 0) ? seg_data : (seg_fold & FOLD_USED) ? hor_term_last : hor_term_plain;
-
+  // Every lane keeps its own copy of these registers. Merged, one flop would
+  // drive the selects of all 32 lanes, a fanout of more than a thousand.
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hor_a_valid_q <= 1'b0;
@@ -87,52 +88,54 @@ module sx_syn_lane #(
       hor_a_start_q <= 1'b0;
       hor_a_fold_q  <= 1'b0;
       hor_a_addr_q  <= {ADDR_W{1'b0}};
-      hor_b_valid_q <= 1'b0;
       hor_b_set_q   <= 1'b0;
       hor_b_start_q <= 1'b0;
       hor_b_fold_q  <= 1'b0;
-      hor_b_addr_q  <= {ADDR_W{1'b0}};
     end else begin
       hor_a_valid_q <= seg_valid;
       hor_a_set_q   <= seg_set;
       hor_a_start_q <= seg_start;
       hor_a_fold_q  <= seg_fold & FOLD_USED;
       hor_a_addr_q  <= seg_addr;
-      hor_b_valid_q <= hor_a_valid_q;
       hor_b_set_q   <= hor_a_set_q;
       hor_b_start_q <= hor_a_start_q;
       hor_b_fold_q  <= hor_a_fold_q;
-      hor_b_addr_q  <= hor_a_addr_q;
     end
   end
 
   always @(posedge clk) begin
     hor_a_term_q <= hor_term;
-    hor_b_term_q <= hor_a_term_q;
+    hor_a_last_q <= FOLD_USED ? hor_term_last : {SYN_W{1'b0}};
+    hor_b_term_q <= hor_a_fold_q ? hor_a_last_q : hor_a_term_q;
   end
 
   // ===========================================================================
   // Iteration pipeline
   // ===========================================================================
 
+  reg               itr_a_set_q;
+  reg               itr_b_set_q;
   reg               itr_a_rd_q;
   reg               itr_a_wr_q;
   reg               itr_a_xu_q;
-  reg               itr_a_set_q;
   reg  [ADDR_W-1:0] itr_a_rd_addr_q;
   reg  [ADDR_W-1:0] itr_a_wr_addr_q;
   reg  [ SYN_W-1:0] itr_a_word_q;
   reg               itr_b_wr_q;
   reg               itr_b_xu_q;
-  reg               itr_b_set_q;
   reg  [ADDR_W-1:0] itr_b_wr_addr_q;
   reg  [ SYN_W-1:0] itr_b_word_q;
   reg               fwd_hit_q;
   reg  [ SYN_W-1:0] fwd_word_q;
 
+  wire              itr_rd;
+  wire [ADDR_W-1:0] itr_rd_row;
   wire [ SYN_W-1:0] itr_b_rd_word;
   wire [ SYN_W-1:0] itr_b_new;
   wire              fwd_hit;
+
+  assign itr_rd = itr_rd_req | itr_xu_req;
+  assign itr_rd_row = itr_xu_req ? itr_xu_addr : itr_rd_addr;
 
   // A write and a read of one row at one edge would return the old word, so
   // the written word is kept and replaces the read data. This gives the
@@ -141,29 +144,37 @@ module sx_syn_lane #(
                    (itr_a_rd_addr_q == itr_b_wr_addr_q);
   assign itr_b_new = itr_b_xu_q ? itr_b_rd_word ^ itr_b_word_q : itr_b_word_q;
 
+  // Per-lane copies, for the same reason as the Horner controls
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itr_a_set_q <= 1'b0;
+      itr_b_set_q <= 1'b0;
+    end else begin
+      itr_a_set_q <= itr_set;
+      itr_b_set_q <= itr_a_set_q;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itr_a_rd_q      <= 1'b0;
       itr_a_wr_q      <= 1'b0;
       itr_a_xu_q      <= 1'b0;
-      itr_a_set_q     <= 1'b0;
       itr_a_rd_addr_q <= {ADDR_W{1'b0}};
       itr_a_wr_addr_q <= {ADDR_W{1'b0}};
       itr_b_wr_q      <= 1'b0;
       itr_b_xu_q      <= 1'b0;
-      itr_b_set_q     <= 1'b0;
       itr_b_wr_addr_q <= {ADDR_W{1'b0}};
       fwd_hit_q       <= 1'b0;
     end else begin
-      itr_a_rd_q      <= itr_rd_req | itr_xu_req;
+      itr_a_rd_q      <= itr_rd;
       itr_a_wr_q      <= itr_wb_req | itr_xu_req;
       itr_a_xu_q      <= itr_xu_req;
-      itr_a_set_q     <= itr_set;
-      itr_a_rd_addr_q <= itr_xu_req ? itr_xu_addr : itr_rd_addr;
+      itr_a_rd_addr_q <= itr_rd_row;
       itr_a_wr_addr_q <= itr_xu_req ? itr_xu_addr : itr_wb_addr;
       itr_b_wr_q      <= itr_a_wr_q;
       itr_b_xu_q      <= itr_a_xu_q;
-      itr_b_set_q     <= itr_a_set_q;
       itr_b_wr_addr_q <= itr_a_wr_addr_q;
       fwd_hit_q       <= fwd_hit;
     end
@@ -194,26 +205,50 @@ module sx_syn_lane #(
 
   assign hor_b_new        = (hor_b_start_q ? {SYN_W{1'b0}} : hor_b_step) ^ hor_b_term_q;
 
+  // Every RAM address and enable comes straight from a register of its own,
+  // one stage ahead of the old combinational select. The flop RAM fans each
+  // address bit out to hundreds of mux inputs, which a gate cannot drive in
+  // the cycle.
   genvar set;
   generate
     for (set = 0; set < SETS; set = set + 1) begin : g_set
 
       wire              hor_rd;
       wire              hor_wr;
-      wire              ram_rd_en;
-      wire [ADDR_W-1:0] ram_rd_addr;
-      wire              ram_wr_en;
-      wire [ADDR_W-1:0] ram_wr_addr;
+      reg               ram_rd_en_q;
+      reg  [ADDR_W-1:0] ram_rd_addr_q;
+      reg               ram_wr_en_q;
+      reg               ram_wr_hor_q;
+      reg  [ADDR_W-1:0] ram_wr_addr_q;
       wire [ SYN_W-1:0] ram_wr_data;
 
-      // Horner owns a set while it accumulates it
-      assign hor_rd      = hor_a_valid_q & (hor_a_set_q == set) & ~hor_a_start_q;
-      assign hor_wr      = hor_b_valid_q & (hor_b_set_q == set);
-      assign ram_rd_en   = hor_rd | (itr_a_rd_q & (itr_a_set_q == set));
-      assign ram_rd_addr = hor_rd ? hor_a_addr_q : itr_a_rd_addr_q;
-      assign ram_wr_en   = hor_wr | (itr_b_wr_q & (itr_b_set_q == set));
-      assign ram_wr_addr = hor_wr ? hor_b_addr_q : itr_b_wr_addr_q;
-      assign ram_wr_data = hor_wr ? hor_b_new : itr_b_new;
+      wire              itr_rd_set;
+
+      // Horner owns a set while it accumulates it. The read address is
+      // selected by the lane's own iteration request, which never hits the
+      // set under accumulation, so that no shared decode drives the select.
+      assign hor_rd     = seg_valid & (seg_set == set) & ~seg_start;
+      assign hor_wr     = hor_a_valid_q & (hor_a_set_q == set);
+      assign itr_rd_set = itr_rd & (itr_set == set);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_rd_en_q <= 1'b0;
+          ram_wr_en_q <= 1'b0;
+        end else begin
+          ram_rd_en_q <= hor_rd | itr_rd_set;
+          ram_wr_en_q <= hor_wr | (itr_a_wr_q & (itr_a_set_q == set));
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        ram_rd_addr_q <= itr_rd_set ? itr_rd_row : seg_addr;
+        ram_wr_hor_q  <= hor_wr;
+        ram_wr_addr_q <= hor_wr ? hor_a_addr_q : itr_a_wr_addr_q;
+      end
+
+      assign ram_wr_data = ram_wr_hor_q ? hor_b_new : itr_b_new;
 
       sx_ram_2p #(
           .DEPTH (DEPTH),
@@ -221,11 +256,11 @@ module sx_syn_lane #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk        (clk),
-          .ram_wr_en  (ram_wr_en),
-          .ram_wr_addr(ram_wr_addr),
+          .ram_wr_en  (ram_wr_en_q),
+          .ram_wr_addr(ram_wr_addr_q),
           .ram_wr_data(ram_wr_data),
-          .ram_rd_en  (ram_rd_en),
-          .ram_rd_addr(ram_rd_addr),
+          .ram_rd_en  (ram_rd_en_q),
+          .ram_rd_addr(ram_rd_addr_q),
           .ram_rd_data(ram_rd_data[SYN_W*set+:SYN_W])
       );
 

@@ -37,7 +37,8 @@ for p in "$@"; do params+=("-G" "$p"); done
 
 files=$(grep -v '^\s*//' "${SX_FILELIST:-$root/rtl/sx_top.f}" | grep -v '^\s*$' | sed "s|^|$root/|" | tr '\n' ' ')
 
-# Yosys
+# Yosys. The ABC script buffers and sizes after mapping, because nothing
+# else repairs fanout before placement.
 {
   for m in "${macros[@]}"; do echo "read_liberty -lib $m"; done
   echo "read_slang -I $root/rtl/include -I $root/rtl/tables --top $top ${params[*]} $files"
@@ -45,7 +46,7 @@ files=$(grep -v '^\s*//' "${SX_FILELIST:-$root/rtl/sx_top.f}" | grep -v '^\s*$' 
   echo "synth -top $top -flatten"
   echo "opt_clean -purge"
   echo "dfflibmap -liberty $out/lib/SEQ_RVT_SS_nldm_220123.lib"
-  echo "abc -D 1875 $(printf -- '-liberty %s ' "${libs[@]}") -dont_use '*x1p*_ASAP7*' -dont_use '*xp*_ASAP7*'"
+  echo "abc -D 1875 -script $root/syn/abc.script $(printf -- '-liberty %s ' "${libs[@]}") -dont_use '*x1p*_ASAP7*' -dont_use '*xp*_ASAP7*'"
   echo "opt_clean -purge"
   echo "hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L"
   echo "tee -o $out/stat.txt stat $(printf -- '-liberty %s ' "${libs[@]}")"
