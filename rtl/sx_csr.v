@@ -165,8 +165,23 @@ module sx_csr #(
   wire [ALARM_W-1:0] csr_alarm_set;
   wire [ALARM_W-1:0] csr_alarm_clear;
 
-  assign csr_alarm_set[ALARM_OOF] = aln_rx_oof;
-  assign csr_alarm_set[ALARM_LOF] = aln_rx_lof;
+  // OOF and LOF alarms take the rising edge of the state. OOF is high out of
+  // reset, so its history flop resets high to keep reset from raising it.
+  reg csr_oof_q;
+  reg csr_lof_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_oof_q <= 1'b1;
+      csr_lof_q <= 1'b0;
+    end else begin
+      csr_oof_q <= aln_rx_oof;
+      csr_lof_q <= aln_rx_lof;
+    end
+  end
+
+  assign csr_alarm_set[ALARM_OOF] = aln_rx_oof && !csr_oof_q;
+  assign csr_alarm_set[ALARM_LOF] = aln_rx_lof && !csr_lof_q;
   assign csr_alarm_set[ALARM_LOM] = aln_rx_lom;
   assign csr_alarm_set[ALARM_SLIP] = aln_rx_slip;
   assign csr_alarm_set[ALARM_FLUSH] = itr_flushed;

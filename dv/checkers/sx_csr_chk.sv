@@ -60,7 +60,7 @@ module sx_csr_chk (
       csr_lof_frames == 16'd0));
 
   a_alarm_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(
       csr_alarm_set
   ) != 9'd0 |-> ((csr_alarm_q & $past(
       csr_alarm_set

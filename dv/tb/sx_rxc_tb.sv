@@ -75,6 +75,8 @@ module sx_rxc_tb;
   string           target_name;
   string           cases_dir;
   string           pattern_name;
+  int              sf_hold;
+  int              sf_hold_left;
   int              pattern_kind;
   int              superframes;
   int              clean_superframes;
@@ -186,6 +188,14 @@ module sx_rxc_tb;
       default: ;
     endcase
     overload     = test_name == "burst" || test_name == "ones";
+    // A pause after the first word of every superframe stretches it towards
+    // SF_MAX while the previous superframe iterates
+    sf_hold = 0;
+    if (pattern_name == "sfgap") begin
+      sf_hold      = 150;
+      pattern_name = "full";
+    end
+    sf_hold_left = 0;
     pattern_kind = pattern_code(pattern_name);
     if (!$value$plusargs("WATCHDOG=%d", watchdog))
       watchdog = 64'(superframes + 3) * SX_SF_MAX_CYCLES * 2 + 4 * SX_D + 20000;
@@ -504,6 +514,10 @@ module sx_rxc_tb;
 
     // Next aligned word
     next_valid = traffic_on && !traffic_done && pattern.next();
+    if (sf_hold_left > 0) begin
+      next_valid   = 1'b0;
+      sf_hold_left = sf_hold_left - 1;
+    end
     if (release_now && force_first_word) next_valid = 1'b1;
     next_data        = '0;
     next_sfs         = 1'b0;
@@ -530,6 +544,7 @@ module sx_rxc_tb;
       if (frame_start && !drive_open && rst_next && clean[201:200] == 2'b00 && !traffic_done) begin
         next_sfs   = 1'b1;
         drive_open = 1'b1;
+        sf_hold_left = sf_hold;
         drive_word = 0;
         drive_sf   = sf_count;
         sf_count   = sf_count + 1;

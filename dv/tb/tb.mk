@@ -73,7 +73,7 @@ tb-build: $(TB_TOP) $(TB_RXC) $(call tb_top_bin,$(ITERATIONS),8)
 # sx_top tests
 # -----------------------------------------------------------------------------
 TB_TOP_TESTS := loop fas_emul slip burst bank miscorr toggle reset
-TB_GAPS      := full nominal maxgap fourfive
+TB_GAPS      := full nominal maxgap fourfive sfgap
 
 .PHONY: $(addprefix tb-top-,$(TB_TOP_TESTS)) $(addprefix tb-top-gaps-,$(TB_GAPS))
 
@@ -113,7 +113,7 @@ $(addprefix tb-rxc-gaps-,$(TB_GAPS)): tb-rxc-gaps-%: $(TB_RXC)
 # -----------------------------------------------------------------------------
 TB_CI := $(addprefix tb-top-,$(TB_TOP_TESTS)) tb-top-gaps-full tb-top-gaps-maxgap \
          tb-top-gaps-fourfive tb-top-target4 \
-         $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap)
+         $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap sfgap)
 
 .PHONY: tb-test tb-long
 tb-test:

@@ -144,6 +144,8 @@ module tb_csr;
   logic [1:0] model_ctrl;
   logic [15:0] model_lof;
   logic [AlarmBits-1:0] model_alarm;
+  logic                 model_oof_prev;
+  logic                 model_lof_prev;
   int errors = 0;
 
   function automatic int popcount32(logic [31:0] value);
@@ -160,6 +162,8 @@ module tb_csr;
     model_ctrl  = 2'b01;
     model_lof   = 16'h0A09;
     model_alarm = '0;
+    model_oof_prev = 1'b1;
+    model_lof_prev = 1'b0;
   endtask
 
   function automatic bit addr_mapped(logic [11:0] addr);
@@ -191,8 +195,8 @@ module tb_csr;
       itr_flushed,
       aln_rx_slip,
       aln_rx_lom,
-      aln_rx_lof,
-      aln_rx_oof
+      aln_rx_lof && !model_lof_prev,
+      aln_rx_oof && !model_oof_prev
     };
   endfunction
 
@@ -231,6 +235,8 @@ module tb_csr;
 
     if (write && paddr == AddrAlarm) model_alarm = model_alarm & ~pwdata[AlarmBits-1:0];
     model_alarm = model_alarm | alarm_sources();
+    model_oof_prev = aln_rx_oof;
+    model_lof_prev = aln_rx_lof;
     if (write && paddr == AddrCtrl) model_ctrl = pwdata[1:0];
     if (write && paddr == AddrLofFrames) model_lof = pwdata[15:0];
   endtask
@@ -489,11 +495,11 @@ module tb_csr;
     clear_events();
     expect_read(AddrAlarm, 32'h0, "UNCORR without a count");
 
-    // level source set again after clearing
+    // LOF raises its alarm on the rising edge only, so a clear sticks
     aln_rx_lof = 1;
     idle(2);
     apb_write(AddrAlarm, 32'h2);
-    expect_read(AddrAlarm, 32'h2, "LOF level held");
+    expect_read(AddrAlarm, 32'h0, "LOF alarm cleared while LOF is held");
     aln_rx_lof = 0;
     cycle();
     apb_write(AddrAlarm, 32'h2);
