@@ -46,6 +46,7 @@ aln_rx_oof             1      out of frame (level)
 aln_rx_lof             1      loss of frame (level)
 aln_rx_mfas_lock       1      multiframe locked (level)
 aln_rx_slip            1      pulse, a slip was detected
+aln_rx_lom             1      pulse, MFAS lock was lost
 =====================  =====  ================================================
 
 A superframe is always exactly 2,040 valid words and superframes never
@@ -172,6 +173,42 @@ Outputs to sx_dat are up to 3·DEC_ENGINES flips a cycle, each (valid,
 superframe base pair, word 0 to 2039, bit 0 to 255, code). sx_dat returns
 its per-macro queue occupancy a cycle late.
 
+A set becomes ready when its syndromes are final and its superframe was
+decided ok, in either order, because a gap after the last word can hold the
+decision back beyond syn_done. A set is final only when every superframe
+opened on it has delivered its syn_done, since a flushed superframe can
+still be accumulating when the next one opens on the same set. RX_BYPASS is
+captured at ilv_sf_start and the base pair one cycle later, when sx_dat
+reports it.
+
+Reads alternate between rows 0 to 255 and rows 256 to 511, DEC_ENGINES
+consecutive rows a cycle, so that the flips of one cycle spread over all 32
+flip queues. The row offset of a data address needs ⌊n/239⌋, which is taken
+by an exact reciprocal multiply. Only words with at least one admitted
+correction are written back. A correction that its bank FIFO accepts and
+its flip queue refuses leaves an empty FIFO slot, which is popped without an
+update.
+
+The queue sizes are given in the following table. They were set by a
+statistical run of 200 superframes at BER 1e-3 (104,495 corrections,
+``make -f dv/units/itr/itr.mk sizing-itr``), which refused none for any
+DEC_ENGINES from 2 to 8, with peak occupancy 9 of 16 in the bank FIFOs and 9
+of 15 in the flip queues.
+
+=================  =====  ==================================================
+Constant           Value  Meaning
+=================  =====  ==================================================
+SX_XQ_DEPTH        16     entries of each cross-bank FIFO
+SX_XQ_PUSH_MAX     6      pushes into one bank FIFO a cycle
+SX_FQ_DEPTH        15     entries of each flip queue
+SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
+=================  =====  ==================================================
+
+The counter events are timed as follows. itr_flushed pulses one cycle after
+aln_rx_sf_end with sf_ok low, bypassed or not. itr_decoded pulses at the
+end of every schedule, and itr_scan_valid with it when the scan ran.
+itr_drop_cnt is registered two cycles after the admission decision.
+
 8 sx_dat
 ========
 
@@ -188,7 +225,14 @@ a superframe hold no other word. The base pair of each superframe is
 reported to sx_itr. Word w of a superframe is at address base·128 + w.
 
 Flips go through a queue per macro (read, XOR, write). Each completed flip
-reports its code and the old value of the bit for the counters.
+reports its code and the old value of the bit for the counters. A flip
+pushed at edge n with reported level L and rank k lands by edge n + 4 when
+L + k is zero and by n + 3 + 2(L + k) otherwise. The valid, sof and
+superframe-start delay line is packed 16 cycles a word into a 298 by 48
+sx_ram_2p, and its output is held at zero until every word has been written
+once after reset. The write buffer is never read from, because a buffered
+word is read out about 4,795 cycles after it is buffered, and an assertion
+checks that no read-out addresses it.
 
 9 sx_enc
 ========
@@ -213,5 +257,9 @@ mux. Every word leaves exactly SX_ENC_DELAY cycles after it enters.
 10 sx_csr
 =========
 
-The APB slave, the control word captured per superframe, status, sticky
-alarms and the counters of the interface specification.
+The APB slave, status, sticky alarms and the counters of the interface
+specification. The live control bits go to the units that act on them, and
+each captures its own copy at the start of every superframe (sx_itr for
+RX_BYPASS, sx_enc for TX_FEC_EN), so the captured word travels with the
+superframe. The receive aligner keeps a 510 by 32 search history in
+sx_ram_2p, one entry for each word slot of the frame period.

@@ -30,15 +30,20 @@ module sx_aln_rx (
   localparam BYTE_W = 8;
   localparam WORD_BYTES = SX_WORD_BITS / BYTE_W;
   localparam OFFSET_W = 5;
+  localparam PAIR_BYTES = 2 * WORD_BYTES - 1;
+  localparam SHIFT_16_BYTES = WORD_BYTES + 15;
+  localparam SHIFT_8_BYTES = WORD_BYTES + 7;
+  localparam SHIFT_4_BYTES = WORD_BYTES + 3;
+  localparam SHIFT_2_BYTES = WORD_BYTES + 1;
   localparam FAS_BYTES = 6;
-  localparam FAS_W = FAS_BYTES * BYTE_W;
-  localparam [FAS_W-1:0] FAS_PATTERN = 48'hF6F6F6282828;
   localparam [BYTE_W-1:0] FAS_BYTE_A = 8'hF6;
   localparam [BYTE_W-1:0] FAS_BYTE_B = 8'h28;
   localparam FAS_A_BYTES = 3;
   localparam MFAS_W = 8;
   localparam MFAS_BYTE = 6;
   localparam ERR_W = 6;
+  localparam BYTE_ERR_W = 4;
+  localparam TAIL_BYTES = FAS_BYTES - 1;
   localparam SUM_W = ERR_W + 1;
   localparam [SUM_W-1:0] BAD_BITS = 7'd6;
   localparam RUN_W = 3;
@@ -60,13 +65,13 @@ module sx_aln_rx (
     end
   endfunction
 
-  function [ERR_W-1:0] popcount_fas;
-    input [FAS_W-1:0] bits;
+  function [BYTE_ERR_W-1:0] popcount_byte;
+    input [BYTE_W-1:0] bits;
     integer i;
     begin
-      popcount_fas = {ERR_W{1'b0}};
-      for (i = 0; i < FAS_W; i = i + 1) begin
-        popcount_fas = popcount_fas + {{(ERR_W - 1) {1'b0}}, bits[i]};
+      popcount_byte = {BYTE_ERR_W{1'b0}};
+      for (i = 0; i < BYTE_W; i = i + 1) begin
+        popcount_byte = popcount_byte + {{(BYTE_ERR_W - 1) {1'b0}}, bits[i]};
       end
     end
   endfunction
@@ -153,27 +158,66 @@ module sx_aln_rx (
   // FAS error count at the offset in force
   // ---------------------------------------------------------------------------
 
-  reg  [OFFSET_W-1:0] aln_offset_q;
+  reg  [             OFFSET_W-1:0] aln_offset_q;
 
-  wire [   FAS_W-1:0] aln_window_s1;
-  wire [   FAS_W-1:0] aln_head_mask_s1;
-  wire [   FAS_W-1:0] aln_window_err_s1;
-  wire [   ERR_W-1:0] aln_tail_err_s1;
-  wire [   SUM_W-1:0] aln_fas_err_s1;
-  wire                aln_fas_bad_s1;
+  wire [WORD_BYTES*BYTE_ERR_W-1:0] aln_count_a_s1;
+  wire [WORD_BYTES*BYTE_ERR_W-1:0] aln_count_b_s1;
+  wire [ FAS_BYTES*BYTE_ERR_W-1:0] aln_head_byte_err_s1;
+  wire [TAIL_BYTES*BYTE_ERR_W-1:0] aln_tail_byte_err_s1;
+  wire [                ERR_W-1:0] aln_tail_err_s1;
+  wire [                SUM_W-1:0] aln_fas_err_s1;
+  wire                             aln_fas_bad_s1;
 
+  // Every byte of the word is counted against both FAS bytes beside the
+  // offset decode, so the offset only picks finished counts.
   generate
-    for (j = 0; j < FAS_BYTES; j = j + 1) begin : g_window
-      wire [OFFSET_W:0] index = {1'b0, aln_offset_q} + j[OFFSET_W:0];
+    for (b = 0; b < WORD_BYTES; b = b + 1) begin : g_byte_err
+      wire [BYTE_W-1:0] word_byte_b = word_byte(aln_word_q1, b[OFFSET_W-1:0]);
 
-      assign aln_window_s1[FAS_W-1-BYTE_W*j-:BYTE_W] = word_byte(aln_word_q1, index[OFFSET_W-1:0]);
-      assign aln_head_mask_s1[FAS_W-1-BYTE_W*j-:BYTE_W] = {BYTE_W{!index[OFFSET_W]}};
+      assign aln_count_a_s1[BYTE_ERR_W*b+:BYTE_ERR_W] = popcount_byte(word_byte_b ^ FAS_BYTE_A);
+      assign aln_count_b_s1[BYTE_ERR_W*b+:BYTE_ERR_W] = popcount_byte(word_byte_b ^ FAS_BYTE_B);
     end
   endgenerate
 
-  assign aln_window_err_s1 = aln_window_s1 ^ FAS_PATTERN;
-  assign aln_head_err_s1 = popcount_fas(aln_window_err_s1 & aln_head_mask_s1);
-  assign aln_tail_err_s1 = popcount_fas(aln_window_err_s1 & ~aln_head_mask_s1);
+  // head, FAS bytes below the end of this word
+  generate
+    for (j = 0; j < FAS_BYTES; j = j + 1) begin : g_head_err
+      wire [OFFSET_W:0] index = {1'b0, aln_offset_q} + j[OFFSET_W:0];
+      wire [BYTE_ERR_W-1:0] count = (j < FAS_A_BYTES) ?
+          aln_count_a_s1[BYTE_ERR_W*index[OFFSET_W-1:0]+:BYTE_ERR_W] :
+          aln_count_b_s1[BYTE_ERR_W*index[OFFSET_W-1:0]+:BYTE_ERR_W];
+
+      assign aln_head_byte_err_s1[BYTE_ERR_W*j+:BYTE_ERR_W] = index[OFFSET_W] ? {BYTE_ERR_W{1'b0}} :
+          count;
+    end
+  endgenerate
+
+  assign aln_head_err_s1 = {2'b00, aln_head_byte_err_s1[0+:BYTE_ERR_W]} +
+      {2'b00, aln_head_byte_err_s1[BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_head_byte_err_s1[2*BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_head_byte_err_s1[3*BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_head_byte_err_s1[4*BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_head_byte_err_s1[5*BYTE_ERR_W+:BYTE_ERR_W]};
+
+  // tail, FAS bytes that spill into the first five bytes of this word
+  generate
+    for (b = 0; b < TAIL_BYTES; b = b + 1) begin : g_tail_err
+      localparam integer TAIL_MIN = WORD_BYTES - FAS_BYTES + 1 + b;
+      localparam integer BYTE_A_MIN = WORD_BYTES - FAS_A_BYTES + 1 + b;
+
+      wire in_tail = ({1'b0, aln_offset_q} >= TAIL_MIN[OFFSET_W:0]);
+      wire is_a = ({1'b0, aln_offset_q} >= BYTE_A_MIN[OFFSET_W:0]);
+
+      assign aln_tail_byte_err_s1[BYTE_ERR_W*b+:BYTE_ERR_W] = !in_tail ? {BYTE_ERR_W{1'b0}} :
+          is_a ? aln_count_a_s1[BYTE_ERR_W*b+:BYTE_ERR_W] : aln_count_b_s1[BYTE_ERR_W*b+:BYTE_ERR_W];
+    end
+  endgenerate
+
+  assign aln_tail_err_s1 = {2'b00, aln_tail_byte_err_s1[0+:BYTE_ERR_W]} +
+      {2'b00, aln_tail_byte_err_s1[BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_tail_byte_err_s1[2*BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_tail_byte_err_s1[3*BYTE_ERR_W+:BYTE_ERR_W]} +
+      {2'b00, aln_tail_byte_err_s1[4*BYTE_ERR_W+:BYTE_ERR_W]};
   assign aln_fas_err_s1 = {1'b0, aln_head_err_q1} + {1'b0, aln_tail_err_s1};
   assign aln_fas_bad_s1 = (aln_fas_err_s1 >= BAD_BITS);
 
@@ -238,49 +282,71 @@ module sx_aln_rx (
   // Frame search
   // ---------------------------------------------------------------------------
 
-  reg                   aln_oof_q;
-  reg  [     POS_W-1:0] aln_pos_q;
-  reg  [     RUN_W-1:0] aln_bad_run_q;
+  reg                     aln_oof_q;
+  reg  [       POS_W-1:0] aln_pos_q;
+  reg  [       RUN_W-1:0] aln_bad_run_q;
 
-  wire [WORD_BYTES-1:0] aln_confirmed_s1;
-  wire [  OFFSET_W-1:0] aln_acquire_offset_s1;
-  wire                  aln_frame_due_s1;
-  wire                  aln_check_s1;
-  wire                  aln_slip_s1;
-  wire                  aln_oof_set_s1;
-  wire                  aln_acquire_s1;
-  wire                  aln_frame_start_s1;
-  wire                  aln_oof_s1;
-  wire [  OFFSET_W-1:0] aln_offset_s1;
+  wire [  WORD_BYTES-1:0] aln_confirmed_s1;
+  wire [    OFFSET_W-1:0] aln_acquire_offset_s1;
+  wire                    aln_frame_due_s1;
+  wire                    aln_check_s1;
+  wire                    aln_slip_s1;
+  wire                    aln_oof_set_s1;
+  wire                    aln_acquire_s1;
+  wire                    aln_frame_start_s1;
+  wire                    aln_oof_s1;
+  wire [    OFFSET_W-1:0] aln_offset_s1;
+  wire [SX_WORD_BITS-1:0] aln_data_s1;
 
   // Slots not written since reset read as empty.
   assign aln_found_s1 = aln_oof_q ? (aln_head_hit_q1 & aln_tail_hit_s1) : {WORD_BYTES{1'b0}};
   assign aln_confirmed_s1 = aln_history_ok_q1 ? (aln_found_s1 & aln_history_q1) : {WORD_BYTES{1'b0}};
 
-  // lowest offset, by halving
-  wire [WORD_BYTES/2-1:0] aln_low_16_s1;
-  wire [WORD_BYTES/4-1:0] aln_low_8_s1;
-  // The top bit is implied when the lower three are clear.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WORD_BYTES/8-1:0] aln_low_4_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                    aln_low_1_s1;
+  // Lowest offset. The hit flags of every aligned group are formed in
+  // parallel, so each offset bit costs one mux after the bit above it and
+  // the realign shifter can start on bit 4.
+  wire [ WORD_BYTES/2-1:0] aln_any_2_s1;
+  wire [ WORD_BYTES/4-1:0] aln_any_4_s1;
+  wire [ WORD_BYTES/8-1:0] aln_any_8_s1;
+  wire [WORD_BYTES/16-1:0] aln_any_16_s1;
 
-  assign aln_acquire_offset_s1[4] = ~|aln_confirmed_s1[15:0];
-  assign aln_low_16_s1 = aln_acquire_offset_s1[4] ? aln_confirmed_s1[31:16] : aln_confirmed_s1[15:0];
-  assign aln_acquire_offset_s1[3] = ~|aln_low_16_s1[7:0];
-  assign aln_low_8_s1 = aln_acquire_offset_s1[3] ? aln_low_16_s1[15:8] : aln_low_16_s1[7:0];
-  assign aln_acquire_offset_s1[2] = ~|aln_low_8_s1[3:0];
-  assign aln_low_4_s1 = aln_acquire_offset_s1[2] ? aln_low_8_s1[7:4] : aln_low_8_s1[3:0];
-  assign aln_acquire_offset_s1[1] = ~|aln_low_4_s1[1:0];
-  assign aln_low_1_s1 = aln_acquire_offset_s1[1] ? aln_low_4_s1[2] : aln_low_4_s1[0];
-  assign aln_acquire_offset_s1[0] = ~aln_low_1_s1;
+  generate
+    for (o = 0; o < WORD_BYTES / 2; o = o + 1) begin : g_any_2
+      assign aln_any_2_s1[o] = |aln_confirmed_s1[2*o+:2];
+    end
+    for (o = 0; o < WORD_BYTES / 4; o = o + 1) begin : g_any_4
+      assign aln_any_4_s1[o] = |aln_any_2_s1[2*o+:2];
+    end
+    for (o = 0; o < WORD_BYTES / 8; o = o + 1) begin : g_any_8
+      assign aln_any_8_s1[o] = |aln_any_4_s1[2*o+:2];
+    end
+    for (o = 0; o < WORD_BYTES / 16; o = o + 1) begin : g_any_16
+      assign aln_any_16_s1[o] = |aln_any_8_s1[2*o+:2];
+    end
+  endgenerate
+
+  wire aln_lowest_4_s1;
+  wire aln_lowest_3_s1;
+  wire aln_lowest_2_s1;
+  wire aln_lowest_1_s1;
+  wire aln_lowest_0_s1;
+
+  assign aln_lowest_4_s1 = !aln_any_16_s1[0];
+  assign aln_lowest_3_s1 = !aln_any_8_s1[{aln_lowest_4_s1, 1'b0}];
+  assign aln_lowest_2_s1 = !aln_any_4_s1[{aln_lowest_4_s1, aln_lowest_3_s1, 1'b0}];
+  assign aln_lowest_1_s1 = !aln_any_2_s1[{aln_lowest_4_s1, aln_lowest_3_s1, aln_lowest_2_s1, 1'b0}];
+  assign aln_lowest_0_s1 = !aln_confirmed_s1[{
+    aln_lowest_4_s1, aln_lowest_3_s1, aln_lowest_2_s1, aln_lowest_1_s1, 1'b0
+  }];
+  assign aln_acquire_offset_s1 = {
+    aln_lowest_4_s1, aln_lowest_3_s1, aln_lowest_2_s1, aln_lowest_1_s1, aln_lowest_0_s1
+  };
 
   assign aln_frame_due_s1 = (aln_pos_q == POS_LAST);
   assign aln_check_s1 = aln_valid_q1 && !aln_oof_q && aln_frame_due_s1;
   assign aln_slip_s1 = aln_check_s1 && aln_fas_bad_s1;
   assign aln_oof_set_s1 = aln_slip_s1 && (aln_bad_run_q == BAD_RUN_OOF - 1'b1);
-  assign aln_acquire_s1 = aln_valid_q1 && (aln_confirmed_s1 != {WORD_BYTES{1'b0}});
+  assign aln_acquire_s1 = aln_valid_q1 && (aln_any_16_s1 != {(WORD_BYTES / 16) {1'b0}});
   assign aln_frame_start_s1 = aln_check_s1 || aln_acquire_s1;
   assign aln_oof_s1 = aln_acquire_s1 ? 1'b0 : (aln_oof_q || aln_oof_set_s1);
   assign aln_offset_s1 = aln_acquire_s1 ? aln_acquire_offset_s1 : aln_offset_q;
@@ -373,7 +439,6 @@ module sx_aln_rx (
   reg  [ RUN_W-1:0] aln_miss_run_q;
 
   wire [OFFSET_W:0] aln_mfas_index_s1;
-  wire [OFFSET_W:0] aln_acquire_mfas_index_s1;
   wire [MFAS_W-1:0] aln_mfas_in_force_s1;
   wire [MFAS_W-1:0] aln_mfas_acquire_s1;
   wire [MFAS_W-1:0] aln_mfas_next_s1;
@@ -384,19 +449,15 @@ module sx_aln_rx (
   reg  [MFAS_W-1:0] aln_mfas_s1;
 
   // Lock and seen are always clear while out of frame, so the acquire word
-  // only stores its MFAS byte. Lock decisions stay off the acquire path.
+  // only stores its MFAS byte, taken from the realigned word. Lock decisions
+  // stay off the acquire path.
   assign aln_mfas_index_s1 = {1'b0, aln_offset_q} + MFAS_BYTE;
-  assign aln_acquire_mfas_index_s1 = {1'b0, aln_acquire_offset_s1} + MFAS_BYTE;
   assign aln_mfas_in_force_s1 = aln_mfas_index_s1[OFFSET_W] ? word_byte(
       aln_word_q1, aln_mfas_index_s1[OFFSET_W-1:0]
   ) : word_byte(
       aln_prev_q1, aln_mfas_index_s1[OFFSET_W-1:0]
   );
-  assign aln_mfas_acquire_s1 = aln_acquire_mfas_index_s1[OFFSET_W] ? word_byte(
-      aln_word_q1, aln_acquire_mfas_index_s1[OFFSET_W-1:0]
-  ) : word_byte(
-      aln_prev_q1, aln_acquire_mfas_index_s1[OFFSET_W-1:0]
-  );
+  assign aln_mfas_acquire_s1 = aln_data_s1[SX_WORD_BITS-1-BYTE_W*MFAS_BYTE-:BYTE_W];
 
   // flywheel
   assign aln_mfas_next_s1 = aln_mfas_q + 1'b1;
@@ -516,20 +577,30 @@ module sx_aln_rx (
     end
   end
 
-  // realign
-  wire [SX_WORD_BITS-1:0] aln_data_s1;
+  // Realign, offset bit 4 first because it settles first
+  wire [    PAIR_BYTES*BYTE_W-1:0] aln_pair_s1;
+  wire [SHIFT_16_BYTES*BYTE_W-1:0] aln_shift_16_s1;
+  wire [ SHIFT_8_BYTES*BYTE_W-1:0] aln_shift_8_s1;
+  wire [ SHIFT_4_BYTES*BYTE_W-1:0] aln_shift_4_s1;
+  wire [ SHIFT_2_BYTES*BYTE_W-1:0] aln_shift_2_s1;
 
-  generate
-    for (b = 0; b < WORD_BYTES; b = b + 1) begin : g_realign
-      wire [OFFSET_W:0] index = {1'b0, aln_offset_s1} + b[OFFSET_W:0];
+  assign aln_pair_s1 = {aln_prev_q1, aln_word_q1[SX_WORD_BITS-1:BYTE_W]};
 
-      assign aln_data_s1[SX_WORD_BITS-1-BYTE_W*b-:BYTE_W] = index[OFFSET_W] ? word_byte(
-          aln_word_q1, index[OFFSET_W-1:0]
-      ) : word_byte(
-          aln_prev_q1, index[OFFSET_W-1:0]
-      );
-    end
-  endgenerate
+  assign aln_shift_16_s1 = aln_offset_s1[4] ?
+      aln_pair_s1[PAIR_BYTES*BYTE_W-1-16*BYTE_W-:SHIFT_16_BYTES*BYTE_W] :
+      aln_pair_s1[PAIR_BYTES*BYTE_W-1-:SHIFT_16_BYTES*BYTE_W];
+  assign aln_shift_8_s1 = aln_offset_s1[3] ?
+      aln_shift_16_s1[SHIFT_16_BYTES*BYTE_W-1-8*BYTE_W-:SHIFT_8_BYTES*BYTE_W] :
+      aln_shift_16_s1[SHIFT_16_BYTES*BYTE_W-1-:SHIFT_8_BYTES*BYTE_W];
+  assign aln_shift_4_s1 = aln_offset_s1[2] ?
+      aln_shift_8_s1[SHIFT_8_BYTES*BYTE_W-1-4*BYTE_W-:SHIFT_4_BYTES*BYTE_W] :
+      aln_shift_8_s1[SHIFT_8_BYTES*BYTE_W-1-:SHIFT_4_BYTES*BYTE_W];
+  assign aln_shift_2_s1 = aln_offset_s1[1] ?
+      aln_shift_4_s1[SHIFT_4_BYTES*BYTE_W-1-2*BYTE_W-:SHIFT_2_BYTES*BYTE_W] :
+      aln_shift_4_s1[SHIFT_4_BYTES*BYTE_W-1-:SHIFT_2_BYTES*BYTE_W];
+  assign aln_data_s1 = aln_offset_s1[0] ?
+      aln_shift_2_s1[SHIFT_2_BYTES*BYTE_W-1-BYTE_W-:SX_WORD_BITS] :
+      aln_shift_2_s1[SHIFT_2_BYTES*BYTE_W-1-:SX_WORD_BITS];
 
   always @(posedge clk) begin
     aln_data_q2 <= aln_data_s1;

@@ -58,25 +58,18 @@ module sx_dat #(
   localparam LEVEL_W = 4;
   localparam ENTRY_W = PAIR_W + ROW_W + BIT_W + 1;
 
-  integer               lane;
-  integer               other;
-  integer               bank;
-  integer               queue;
-  integer               pair;
-  integer               group;
-
   // ===========================================================================
   // Input stage and write address
   // ===========================================================================
 
-  reg                   dat_in_valid_q0;
-  reg                   dat_in_sof_q0;
-  reg                   dat_in_sfs_q0;
-  reg     [ WORD_W-1:0] dat_in_data_q0;
+  reg                dat_in_valid_q0;
+  reg                dat_in_sof_q0;
+  reg                dat_in_sfs_q0;
+  reg  [ WORD_W-1:0] dat_in_data_q0;
 
-  wire    [ ADDR_W-1:0] dat_wr_addr;
-  wire    [MACRO_W-1:0] dat_wr_macro;
-  wire    [  ROW_W-1:0] dat_wr_row;
+  wire [ ADDR_W-1:0] dat_wr_addr;
+  wire [MACRO_W-1:0] dat_wr_macro;
+  wire [  ROW_W-1:0] dat_wr_row;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,7 +211,10 @@ module sx_dat #(
   reg [NF*ENTRY_W-1:0] dat_fl_entry_q1;
 
   // Queue, rank and physical pair of every lane
-  always @(*) begin
+  always @(*) begin : p_lane_decode
+    integer lane;
+    integer other;
+
     for (lane = 0; lane < NF; lane = lane + 1) begin
       dat_fl_word = itr_flip_word[lane*SF_WORD_W+:SF_WORD_W];
       dat_fl_queue[lane*QUEUE_W+:QUEUE_W] = {dat_fl_word[SF_WORD_W-1:OFFSET_W], dat_fl_word[0]};
@@ -236,10 +232,11 @@ module sx_dat #(
     for (lane = 0; lane < NF; lane = lane + 1) begin
       dat_fl_rank[lane*RANK_W+:RANK_W] = {RANK_W{1'b0}};
       for (other = 0; other < lane; other = other + 1) begin
-        if (itr_flip_valid[other] &&
-            (dat_fl_queue[other*QUEUE_W+:QUEUE_W] == dat_fl_queue[lane*QUEUE_W+:QUEUE_W])) begin
-          dat_fl_rank[lane*RANK_W+:RANK_W] = dat_fl_rank[lane*RANK_W+:RANK_W] + 1'b1;
-        end
+        dat_fl_rank[lane*RANK_W+:RANK_W] = dat_fl_rank[lane*RANK_W+:RANK_W] + {
+          {(RANK_W - 1) {1'b0}},
+          itr_flip_valid[other] &&
+              (dat_fl_queue[other*QUEUE_W+:QUEUE_W] == dat_fl_queue[lane*QUEUE_W+:QUEUE_W])
+        };
       end
     end
   end
@@ -259,7 +256,10 @@ module sx_dat #(
   end
 
   // Lane to queue decode, before and after the lane registers
-  always @(*) begin
+  always @(*) begin : p_queue_match
+    integer queue;
+    integer lane;
+
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       for (lane = 0; lane < NF; lane = lane + 1) begin
         dat_fl_push_match[queue*NF+lane] = itr_flip_valid[lane] &&
@@ -326,34 +326,40 @@ module sx_dat #(
   wire [      MACROS-1:0] dat_bk_flip_land;
   wire [      MACROS-1:0] dat_bk_flip_old;
 
-  // Queue to macro
-  always @(*) begin
+  // Queue to macro, as a flat AND-OR so that the merge maps to a tree
+  always @(*) begin : p_queue_to_macro
+    integer bank;
+    integer queue;
+    reg     hit;
+
     dat_bk_flip_req = {MACROS{1'b0}};
     dat_bk_flip_row = {(MACROS * ROW_W) {1'b0}};
     dat_bk_flip_bit = {(MACROS * BIT_W) {1'b0}};
     for (bank = 0; bank < MACROS; bank = bank + 1) begin
       for (queue = bank & 1; queue < QUEUES; queue = queue + 2) begin
-        if (dat_fq_rd_req[queue] && (dat_fq_rd_pair[queue*PAIR_W+:PAIR_W] == bank[PAIR_W:1])) begin
-          dat_bk_flip_req[bank] = 1'b1;
-          dat_bk_flip_row[bank*ROW_W+:ROW_W] = dat_bk_flip_row[bank*ROW_W+:ROW_W] |
-              dat_fq_rd_row[queue*ROW_W+:ROW_W];
-          dat_bk_flip_bit[bank*BIT_W+:BIT_W] = dat_bk_flip_bit[bank*BIT_W+:BIT_W] |
-              dat_fq_rd_bit[queue*BIT_W+:BIT_W];
-        end
+        hit = dat_fq_rd_req[queue] && (dat_fq_rd_pair[queue*PAIR_W+:PAIR_W] == bank[PAIR_W:1]);
+        dat_bk_flip_req[bank] = dat_bk_flip_req[bank] | hit;
+        dat_bk_flip_row[bank*ROW_W+:ROW_W] = dat_bk_flip_row[bank*ROW_W+:ROW_W] |
+            (dat_fq_rd_row[queue*ROW_W+:ROW_W] & {ROW_W{hit}});
+        dat_bk_flip_bit[bank*BIT_W+:BIT_W] = dat_bk_flip_bit[bank*BIT_W+:BIT_W] |
+            (dat_fq_rd_bit[queue*BIT_W+:BIT_W] & {BIT_W{hit}});
       end
     end
   end
 
-  // Macro to queue
-  always @(*) begin
+  // Macro to queue, likewise
+  always @(*) begin : p_macro_to_queue
+    integer queue;
+    integer pair;
+    reg     hit;
+
     dat_fq_land = {QUEUES{1'b0}};
     dat_fq_old  = {QUEUES{1'b0}};
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-        if (dat_fq_pend_valid[queue] && (dat_fq_pend_pair[queue*PAIR_W+:PAIR_W] == pair[PAIR_W-1:0])) begin
-          dat_fq_land[queue] = dat_bk_flip_land[2*pair+(queue&1)];
-          dat_fq_old[queue]  = dat_bk_flip_old[2*pair+(queue&1)];
-        end
+        hit = dat_fq_pend_valid[queue] && (dat_fq_pend_pair[queue*PAIR_W+:PAIR_W] == pair[PAIR_W-1:0]);
+        dat_fq_land[queue] = dat_fq_land[queue] | (hit && dat_bk_flip_land[2*pair+(queue&1)]);
+        dat_fq_old[queue] = dat_fq_old[queue] | (hit && dat_bk_flip_old[2*pair+(queue&1)]);
       end
     end
   end
@@ -411,7 +417,10 @@ module sx_dat #(
 
   // Only the macro that was read out drives its group, so both levels are
   // plain OR trees and the data is zero in cycles without a word.
-  always @(*) begin
+  always @(*) begin : p_read_merge
+    integer group;
+    integer bank;
+
     dat_rd_group = {(GROUPS * WORD_W) {1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       for (bank = group * GROUP_BANKS; bank < (group + 1) * GROUP_BANKS; bank = bank + 1) begin

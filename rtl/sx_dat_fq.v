@@ -47,9 +47,6 @@ module sx_dat_fq #(
   localparam [SLOT_W:0] SLOT_WRAP = DEPTH;
   localparam [SLOT_W-1:0] SLOT_LAST = DEPTH - 1;
 
-  integer lane;
-  integer slot;
-
   // ---------------------------------------------------------------------------
   // Push counts
   // ---------------------------------------------------------------------------
@@ -57,7 +54,9 @@ module sx_dat_fq #(
   reg [COUNT_W-1:0] fq_push_count;
   reg [COUNT_W-1:0] fq_lane_count;
 
-  always @(*) begin
+  always @(*) begin : p_push_count
+    integer lane;
+
     fq_push_count = {COUNT_W{1'b0}};
     fq_lane_count = {COUNT_W{1'b0}};
     for (lane = 0; lane < NF; lane = lane + 1) begin
@@ -122,7 +121,9 @@ module sx_dat_fq #(
   wire [ENTRY_W-1:0] fq_head_entry;
 
   // Same-cycle pushes take consecutive slots in lane order
-  always @(*) begin
+  always @(*) begin : p_lane_slot
+    integer lane;
+
     for (lane = 0; lane < NF; lane = lane + 1) begin
       fq_lane_sum = {1'b0, fq_tail_q} + {{(SLOT_W + 1 - RANK_W) {1'b0}}, fq_lane_rank[lane*RANK_W+:RANK_W]};
       if (fq_lane_sum >= SLOT_WRAP) begin
@@ -132,7 +133,10 @@ module sx_dat_fq #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_store
+    integer lane;
+    integer slot;
+
     for (lane = 0; lane < NF; lane = lane + 1) begin
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
         if (fq_lane_match[lane] && (fq_lane_slot[lane] == slot[SLOT_W-1:0])) begin

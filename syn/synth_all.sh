@@ -25,7 +25,7 @@ jobs=${SYNTH_JOBS:-4}
 for unit in "${!lists[@]}"; do
   echo "${lists[$unit]}" | tr ' ' '\n' | grep -v '^$' > "$out/$unit.f"
   echo "$unit"
-done | xargs -P "$jobs" -I{} bash -c "SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
+done | xargs -P "$jobs" -I{} bash -c "(SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} && bash $root/syn/repair.sh {}) > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
 
 # Whole design
 if [ "${SYNTH_TOP:-1}" = 1 ]; then
@@ -37,6 +37,7 @@ for unit in "${!lists[@]}" sx_top; do
   [ "$unit" = sx_top ] && [ "${SYNTH_TOP:-1}" != 1 ] && continue
   if [ -f "$out/$unit/summary.txt" ] && ! grep -q failed "$out/$unit.run.log"; then
     cat "$out/$unit/summary.txt"
+    [ -f "$out/$unit/repair_summary.txt" ] && cat "$out/$unit/repair_summary.txt"
   else
     echo "synth: $unit: no result (see $out/$unit.run.log)"
     fail=1

@@ -1,0 +1,134 @@
+==============================================================================
+Sardonyx-FEC design review
+==============================================================================
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by working concrete cases
+through it. A second pass covered the data buffer, the slip rule and buffer
+sharing. Each finding below gives the failing case, its severity, the fix
+and the test or run that covers it. A test named here is a make target or a
+test within one.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 38 9 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With x^2+x+1 in both generators, the summed checks of one sub-block
+       leave the same parity bits on both sides, so no extra parity exists
+       for about half of all data.
+     - serious
+     - The slope generator takes x^2+1.
+     - ``test-tables`` (the generator proves A invertible), ``test-code``
+       and ``test-enc`` (every codeword of encoded superframes closes).
+   * - R1
+     - Single-buffered encoder remainders are overwritten by the next
+       superframe while the solver still reads them.
+     - serious
+     - The encoder uses sx_syn with two remainder sets.
+     - ``test-enc`` back-to-back superframes at 100 % and 82 % valid,
+       ``test-xchk`` and ``tb-top-gaps-full`` (every FEC field equals the
+       model's).
+   * - R2
+     - The group-31 page keeps columns 124 to 127 of the previous superframe
+       in the fill columns, giving false syndromes.
+     - serious
+     - sx_ilv writes zeros into columns 1020 to 1023.
+     - ``test-ilvsyn`` and ``test-enc`` fill cases (ones in columns 124 to
+       127, then clean traffic), ``tb-rxc-ones``.
+   * - R3
+     - Eight macros per superframe give 4 flips a cycle, so flips outlive
+       the half-iteration and break the syndrome invariant.
+     - serious
+     - 32 macros per superframe (16 flips a cycle) and admission only of
+       flips that land before the deadline.
+     - ``test-dat`` landing bound, ``tb-rxc-ber`` and ``tb-top-target4``
+       (BER 1e-3, no refusal, bit-exact). The syndrome invariant is checked
+       end to end and in ``test-itr``, not yet as SVA at every boundary.
+   * - R4
+     - FIFO push limits were unsized, so same-bank bursts are refused at
+       1e-3.
+     - serious
+     - Push limits and depths are sized in the microarchitecture.
+     - ``test-itr`` same-bank and overflow cases, ``tb-rxc-bank``,
+       ``tb-rxc-burst``, ``tb-top-bank``, ``tb-top-burst``.
+   * - R5
+     - Admission of each lane depended on earlier lanes in the same cycle,
+       a loop of about 10 ns.
+     - serious
+     - Ranks are taken a stage early against lagged occupancy less a
+       reserve.
+     - ``make synth`` (sx_itr slack, see the README).
+   * - R6
+     - After a flush, an early restart reuses the syndrome set of a
+       superframe still iterating.
+     - serious
+     - A set passes on only when a superframe completes unflushed.
+     - ``tb-rxc-flush`` (flushed superframes followed by a restart at the
+       next superframe start).
+   * - R7
+     - A superframe containing a slip was decoded with shifted data.
+     - serious
+     - The decision for superframe n waits for the FAS of frame 0 of n+1.
+     - ``test-aln`` and ``test-xchk`` slip in each frame, ``tb-top-slip``.
+   * - m1
+     - Inputs before the synchronized reset release were dropped.
+     - minor
+     - Reset ends two edges after rst_n is sampled high.
+     - ``tb-top-reset`` and ``test-csr`` (a word and an APB access in the
+       first cycle after reset ends).
+   * - m2
+     - One control shadow per direction let a register write split a
+       superframe.
+     - minor
+     - Each superframe carries the control word captured at its start.
+     - ``tb-top-toggle``, ``test-enc`` toggle, ``test-xchk`` (TX_FEC_EN
+       written at the sampling edge and one edge later).
+   * - m3
+     - Sparse valid puts a read and a write on one single-port macro.
+     - minor
+     - One-word write buffer with forwarding.
+     - ``test-dat`` and ``test-enc`` gap patterns.
+   * - m4
+     - The latency ceiling ignored buffer reuse at full valid.
+     - minor
+     - D and D_enc are bounded by capacity, checked at elaboration.
+     - ``make params`` and the elaboration check in sx_itr, full-valid
+       runs.
+   * - m5
+     - A 24-input popcount added to a counter in one cycle.
+     - minor
+     - The popcount is registered before the add.
+     - ``make synth`` (sx_csr slack).
+   * - S1
+     - Words 0 to 31 arrive, valid stays low until the read of word 0, then
+       stays high. With contiguous 64-word macros every write meets a read
+       on one macro for 32 cycles and the one-word buffer overflows.
+     - serious
+     - Consecutive words alternate between the two macros of a pair, so a
+       blocked write completes on the next cycle.
+     - ``test-dat`` and ``test-enc`` resume-after-pause cases.
+   * - S2
+     - A client payload holding the FAS pattern in the first word of a
+       frame was taken as a slip and flushed a healthy superframe.
+     - serious
+     - In frame, slips are judged only by bit errors at the expected FAS
+       position (6 or more of 48). Other offsets serve reacquisition only.
+     - ``test-aln``, ``test-xchk`` (rx_emulation) and ``tb-top-fas_emul``.
+   * - S3
+     - A superframe of 2,040 words shares its last macro with the next
+       superframe's first words, so live writes meet flips.
+     - serious
+     - Superframes start on a pair boundary and the pointer moves to the
+       next pair after the last word. D is bounded with the skipped
+       addresses.
+     - ``tb-rxc-gaps-sfgap`` (150 idle cycles after the first word of
+       every superframe), and the sx_dat assertion that a flip never loses
+       its port to a live write or a read-out.
