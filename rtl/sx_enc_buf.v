@@ -106,9 +106,19 @@ module sx_enc_buf (
     end
   end
 
+  // The buffered word is written in the cycle after it arrives, so the data
+  // register loads every cycle. The pick flags copy the pending flag per
+  // macro without reset, so that each maps to a strong flop for its 256 bits.
+  // Both polarities are registered to keep an inverter off those nets.
+  reg [BUF_MACROS-1:0] buf_pend_pick_q;
+  reg [BUF_MACROS-1:0] buf_new_pick_q;
+
+  integer pend_idx;
   always @(posedge clk) begin
-    if (wr_blocked) begin
-      buf_pend_data_q <= enc_in_data;
+    buf_pend_data_q <= enc_in_data;
+    for (pend_idx = 0; pend_idx < BUF_MACROS; pend_idx = pend_idx + 1) begin
+      buf_pend_pick_q[pend_idx] <= wr_blocked && (wr_macro == pend_idx[BUF_MACRO_W-1:0]);
+      buf_new_pick_q[pend_idx]  <= !(wr_blocked && (wr_macro == pend_idx[BUF_MACRO_W-1:0]));
     end
   end
 
@@ -126,6 +136,8 @@ module sx_enc_buf (
       wire rd_sel = rd_valid && (rd_macro == MACRO_ID);
       wire pend_sel = buf_pend_valid_q && (pend_macro == MACRO_ID);
       wire new_sel = wr_direct && (wr_macro == MACRO_ID);
+      wire [SX_WORD_BITS-1:0] wr_data = ({SX_WORD_BITS{buf_pend_pick_q[macro]}} & buf_pend_data_q) |
+          ({SX_WORD_BITS{buf_new_pick_q[macro]}} & enc_in_data);
       wire [BUF_ROW_W-1:0] ram_row = rd_sel ? buf_rd_ptr_q[BUF_ROW_W:1] :
           pend_sel ? buf_pend_addr_q[BUF_ROW_W:1] : buf_wr_ptr_q[BUF_ROW_W:1];
 
@@ -138,7 +150,7 @@ module sx_enc_buf (
           .ram_en   (rd_sel || pend_sel || new_sel),
           .ram_we   (pend_sel || new_sel),
           .ram_addr (ram_row),
-          .ram_wdata(pend_sel ? buf_pend_data_q : enc_in_data),
+          .ram_wdata(wr_data),
           .ram_rdata(macro_rdata[macro])
       );
     end
@@ -148,24 +160,29 @@ module sx_enc_buf (
   // Read data
   // ===========================================================================
 
-  reg                    buf_rd_valid_s2;
-  reg [ BUF_MACRO_W-1:0] buf_rd_macro_s2;
+  // One select flop per macro, without reset, because each steers 256 bits.
+  // Idle cycles select nothing and read zero.
+  reg [BUF_MACROS-1:0] buf_rd_pick_s2;
   reg [SX_WORD_BITS-1:0] buf_rd_data_s3;
+  reg [SX_WORD_BITS-1:0] rd_gather;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buf_rd_valid_s2 <= 1'b0;
-      buf_rd_macro_s2 <= {BUF_MACRO_W{1'b0}};
-    end else begin
-      buf_rd_valid_s2 <= rd_valid;
-      buf_rd_macro_s2 <= rd_macro;
+  integer pick_idx;
+  always @(posedge clk) begin
+    for (pick_idx = 0; pick_idx < BUF_MACROS; pick_idx = pick_idx + 1) begin
+      buf_rd_pick_s2[pick_idx] <= rd_valid && (rd_macro == pick_idx[BUF_MACRO_W-1:0]);
+    end
+  end
+
+  integer gather_idx;
+  always @(*) begin
+    rd_gather = {SX_WORD_BITS{1'b0}};
+    for (gather_idx = 0; gather_idx < BUF_MACROS; gather_idx = gather_idx + 1) begin
+      rd_gather = rd_gather | ({SX_WORD_BITS{buf_rd_pick_s2[gather_idx]}} & macro_rdata[gather_idx]);
     end
   end
 
   always @(posedge clk) begin
-    if (buf_rd_valid_s2) begin
-      buf_rd_data_s3 <= macro_rdata[buf_rd_macro_s2];
-    end
+    buf_rd_data_s3 <= rd_gather;
   end
 
   assign buf_out_data = buf_rd_data_s3;

@@ -116,11 +116,30 @@ module sx_enc_mux (
     end
   end
 
+  // Copies of the page read controls for the 48 register-file pins. They
+  // have no reset, so they map to strong flops, and they load the next state
+  // every cycle, so they never hold a value of their own.
+  reg              mux_rd_page_q;
+  reg [BASE_W-1:0] mux_rd_base_q;
+  reg [CGRP_W-1:0] mux_rd_cgrp_q;
+
+  always @(posedge clk) begin
+    if (buf_out_valid) begin
+      mux_rd_page_q <= word_page;
+      mux_rd_base_q <= next_hi_fec ? hi_fec_idx[BASE_W-1:0] : lo_fec_idx[BASE_W-1:0] - BASE_ONE;
+      mux_rd_cgrp_q <= next_hi_fec ? hi_col[COL_W-1:COL_SEL_W] : lo_col[COL_W-1:COL_SEL_W];
+    end else begin
+      mux_rd_page_q <= mux_page_q;
+      mux_rd_base_q <= mux_base_q;
+      mux_rd_cgrp_q <= mux_cgrp_q;
+    end
+  end
+
   assign mux_rd_hi_en  = word_hi_fec;
   assign mux_rd_lo_en  = word_lo_fec;
-  assign mux_rd_page   = mux_page_q;
-  assign mux_rd_base   = mux_base_q;
-  assign mux_rd_cgrp   = mux_cgrp_q;
+  assign mux_rd_page   = mux_rd_page_q;
+  assign mux_rd_base   = mux_rd_base_q;
+  assign mux_rd_cgrp   = mux_rd_cgrp_q;
   assign mux_rd_col_hi = mux_col_hi_q;
   assign mux_rd_col_lo = mux_col_lo_q;
 
@@ -132,10 +151,6 @@ module sx_enc_mux (
   reg mux_hi_fec_s2;
   reg mux_lo_fec_s2;
   reg mux_fec_en_s2;
-  reg mux_valid_s3;
-  reg mux_hi_fec_s3;
-  reg mux_lo_fec_s3;
-  reg mux_fec_en_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,19 +158,39 @@ module sx_enc_mux (
       mux_hi_fec_s2 <= 1'b0;
       mux_lo_fec_s2 <= 1'b0;
       mux_fec_en_s2 <= 1'b0;
-      mux_valid_s3  <= 1'b0;
-      mux_hi_fec_s3 <= 1'b0;
-      mux_lo_fec_s3 <= 1'b0;
-      mux_fec_en_s3 <= 1'b0;
     end else begin
       mux_valid_s2  <= buf_out_valid;
       mux_hi_fec_s2 <= word_hi_fec;
       mux_lo_fec_s2 <= word_lo_fec;
       mux_fec_en_s2 <= word_fec_en;
-      mux_valid_s3  <= mux_valid_s2;
-      mux_hi_fec_s3 <= mux_hi_fec_s2;
-      mux_lo_fec_s3 <= mux_lo_fec_s2;
-      mux_fec_en_s3 <= mux_fec_en_s2;
+    end
+  end
+
+  // One-hot half-word selects, each driving one half of the output register.
+  // The lower half keeps its word on a low load flag rather than a high hold
+  // flag, so that synthesis cannot merge the two and double the fanout.
+  reg mux_hi_par_s3;
+  reg mux_hi_buf_s3;
+  reg mux_hi_hold_s3;
+  reg mux_lo_par_s3;
+  reg mux_lo_buf_s3;
+  reg mux_lo_load_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mux_hi_par_s3  <= 1'b0;
+      mux_hi_buf_s3  <= 1'b0;
+      mux_hi_hold_s3 <= 1'b1;
+      mux_lo_par_s3  <= 1'b0;
+      mux_lo_buf_s3  <= 1'b0;
+      mux_lo_load_s3 <= 1'b0;
+    end else begin
+      mux_hi_par_s3  <= mux_valid_s2 && mux_hi_fec_s2 && mux_fec_en_s2;
+      mux_hi_buf_s3  <= mux_valid_s2 && !mux_hi_fec_s2;
+      mux_hi_hold_s3 <= !mux_valid_s2;
+      mux_lo_par_s3  <= mux_valid_s2 && mux_lo_fec_s2 && mux_fec_en_s2;
+      mux_lo_buf_s3  <= mux_valid_s2 && !mux_lo_fec_s2;
+      mux_lo_load_s3 <= mux_valid_s2;
     end
   end
 
@@ -163,25 +198,26 @@ module sx_enc_mux (
   // FEC mux and output register
   // ===========================================================================
 
-  wire [SX_HALF_BITS-1:0] fec_hi = mux_fec_en_s3 ? par_rd_word[2*SX_HALF_BITS-1:SX_HALF_BITS] :
-      {SX_HALF_BITS{1'b0}};
-  wire [SX_HALF_BITS-1:0] fec_lo = mux_fec_en_s3 ? par_rd_word[SX_HALF_BITS-1:0] :
-      {SX_HALF_BITS{1'b0}};
-
   reg mux_out_valid_q;
   reg [SX_WORD_BITS-1:0] mux_out_data_q;
+
+  // A FEC half-word with FEC off selects nothing and leaves zeros
+  wire [SX_HALF_BITS-1:0] out_hi = ({SX_HALF_BITS{mux_hi_par_s3}} &
+                                    par_rd_word[2*SX_HALF_BITS-1:SX_HALF_BITS]) |
+      ({SX_HALF_BITS{mux_hi_buf_s3}} & buf_out_data[2*SX_HALF_BITS-1:SX_HALF_BITS]) |
+      ({SX_HALF_BITS{mux_hi_hold_s3}} & mux_out_data_q[2*SX_HALF_BITS-1:SX_HALF_BITS]);
+  wire [SX_HALF_BITS-1:0] out_lo = ({SX_HALF_BITS{mux_lo_par_s3}} &
+                                    par_rd_word[SX_HALF_BITS-1:0]) |
+      ({SX_HALF_BITS{mux_lo_buf_s3}} & buf_out_data[SX_HALF_BITS-1:0]) |
+      ({SX_HALF_BITS{!mux_lo_load_s3}} & mux_out_data_q[SX_HALF_BITS-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mux_out_valid_q <= 1'b0;
       mux_out_data_q  <= {SX_WORD_BITS{1'b0}};
     end else begin
-      mux_out_valid_q <= mux_valid_s3;
-      if (mux_valid_s3) begin
-        mux_out_data_q[2*SX_HALF_BITS-1:SX_HALF_BITS] <= mux_hi_fec_s3 ? fec_hi :
-            buf_out_data[2*SX_HALF_BITS-1:SX_HALF_BITS];
-        mux_out_data_q[SX_HALF_BITS-1:0] <= mux_lo_fec_s3 ? fec_lo : buf_out_data[SX_HALF_BITS-1:0];
-      end
+      mux_out_valid_q <= mux_lo_load_s3;
+      mux_out_data_q  <= {out_hi, out_lo};
     end
   end
 

@@ -29,6 +29,10 @@ module sx_enc_solve (
   localparam integer SLOT_MAX = SX_SBLK_ROWS - 1;
   localparam [ISSUE_W-1:0] ISSUE_LAST = ROW_MAX[ISSUE_W-1:0];
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_MAX[SLOT_W-1:0];
+  localparam integer SLOT_LOAD_AT = SX_SYN_RD_LAT;
+  localparam [SLOT_W-1:0] SLOT_LOAD = SLOT_LOAD_AT[SLOT_W-1:0];
+  localparam ROT_SLICES = 8;
+  localparam SLICE_BITS = 2 * SBLK_BITS / ROT_SLICES;
 
   // ===========================================================================
   // Read sequencer
@@ -100,21 +104,19 @@ module sx_enc_solve (
   end
 
   wire arrive_valid = solve_rd_valid_q[SX_SYN_RD_LAT-1];
-  wire arrive_first = arrive_valid && !solve_rd_half_q[SX_SYN_RD_LAT-1];
   wire arrive_second = arrive_valid && solve_rd_half_q[SX_SYN_RD_LAT-1];
 
   wire [SBLK_BITS/2-1:0] arrive_hor = syn_rd_data[0+:SBLK_BITS/2];
   wire [SBLK_BITS/2-1:0] arrive_slp = syn_rd_data[SBLK_BITS/2+:SBLK_BITS/2];
 
-  // First half of a sub-block
+  // First half of a sub-block. The second half always follows on the next
+  // cycle, so the hold registers load every cycle without an enable.
   reg [SBLK_BITS/2-1:0] solve_hold_hor_q;
   reg [SBLK_BITS/2-1:0] solve_hold_slp_q;
 
   always @(posedge clk) begin
-    if (arrive_first) begin
-      solve_hold_hor_q <= arrive_hor;
-      solve_hold_slp_q <= arrive_slp;
-    end
+    solve_hold_hor_q <= arrive_hor;
+    solve_hold_slp_q <= arrive_slp;
   end
 
   wire [SBLK_BITS-1:0] sblk_hor = {arrive_hor, solve_hold_hor_q};
@@ -170,15 +172,72 @@ module sx_enc_solve (
     end
   end
 
-  // Row group 0 of the register always holds the row being solved.
-  always @(posedge clk) begin
-    if (arrive_second) begin
-      solve_rot_psum_q <= psum;
-      solve_rot_hor_q  <= sblk_hor;
-    end else if (solve_rot_active_q) begin
-      solve_rot_psum_q <= {solve_rot_psum_q[SX_SYN_W-1:0], solve_rot_psum_q[SBLK_BITS-1:SX_SYN_W]};
-      solve_rot_hor_q  <= {solve_rot_hor_q[SX_SYN_W-1:0], solve_rot_hor_q[SBLK_BITS-1:SX_SYN_W]};
+  // Load strobes, one pair per slice of the register. Each slice runs its
+  // own copy of the read sequence, so that synthesis keeps the strobes apart
+  // and no strobe drives more than one slice. The strobes have no reset and
+  // come in both polarities, which puts them on strong flops with no
+  // inverter behind them. Between sub-blocks the register keeps rotating,
+  // because nothing reads it then.
+  reg     [ROT_SLICES-1:0] solve_slice_on_q;
+  reg     [   ISSUE_W-1:0] solve_slice_cnt_q[0:ROT_SLICES-1];
+  reg     [ROT_SLICES-1:0] solve_load_q;
+  reg     [ROT_SLICES-1:0] solve_shift_q;
+
+  integer                  slice_idx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_slice_on_q <= {ROT_SLICES{1'b0}};
+      for (slice_idx = 0; slice_idx < ROT_SLICES; slice_idx = slice_idx + 1) begin
+        solve_slice_cnt_q[slice_idx] <= {ISSUE_W{1'b0}};
+      end
+    end else begin
+      for (slice_idx = 0; slice_idx < ROT_SLICES; slice_idx = slice_idx + 1) begin
+        if (syn_done) begin
+          solve_slice_on_q[slice_idx]  <= 1'b1;
+          solve_slice_cnt_q[slice_idx] <= {ISSUE_W{1'b0}};
+        end else if (solve_slice_on_q[slice_idx]) begin
+          solve_slice_cnt_q[slice_idx] <= solve_slice_cnt_q[slice_idx] + 1'b1;
+          if (solve_slice_cnt_q[slice_idx] == ISSUE_LAST) begin
+            solve_slice_on_q[slice_idx] <= 1'b0;
+          end
+        end
+      end
     end
+  end
+
+  // The second half is issued at slot 1 and arrives at slot 1 + read latency
+  integer strobe_idx;
+  always @(posedge clk) begin
+    for (strobe_idx = 0; strobe_idx < ROT_SLICES; strobe_idx = strobe_idx + 1) begin
+      solve_load_q[strobe_idx] <= solve_slice_on_q[strobe_idx] &&
+          (solve_slice_cnt_q[strobe_idx][SLOT_W-1:0] == SLOT_LOAD);
+      solve_shift_q[strobe_idx] <= !(solve_slice_on_q[strobe_idx] &&
+          (solve_slice_cnt_q[strobe_idx][SLOT_W-1:0] == SLOT_LOAD));
+    end
+  end
+
+  // Row group 0 of the register always holds the row being solved
+  wire [2*SBLK_BITS-1:0] rot_new = {sblk_hor, psum};
+  wire [2*SBLK_BITS-1:0] rot_turn = {
+    solve_rot_hor_q[SX_SYN_W-1:0],
+    solve_rot_hor_q[SBLK_BITS-1:SX_SYN_W],
+    solve_rot_psum_q[SX_SYN_W-1:0],
+    solve_rot_psum_q[SBLK_BITS-1:SX_SYN_W]
+  };
+  reg [2*SBLK_BITS-1:0] rot_next;
+
+  integer part_idx;
+  always @(*) begin
+    for (part_idx = 0; part_idx < ROT_SLICES; part_idx = part_idx + 1) begin
+      rot_next[SLICE_BITS*part_idx+:SLICE_BITS] =
+          ({SLICE_BITS{solve_load_q[part_idx]}} & rot_new[SLICE_BITS*part_idx+:SLICE_BITS]) |
+          ({SLICE_BITS{solve_shift_q[part_idx]}} & rot_turn[SLICE_BITS*part_idx+:SLICE_BITS]);
+    end
+  end
+
+  always @(posedge clk) begin
+    solve_rot_psum_q <= rot_next[SBLK_BITS-1:0];
+    solve_rot_hor_q  <= rot_next[2*SBLK_BITS-1:SBLK_BITS];
   end
 
   // ===========================================================================
