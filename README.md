@@ -1,0 +1,203 @@
+# Sardonyx-FEC
+
+Sardonyx-FEC is an OTU4 enhanced-FEC encoder and decoder with frame
+alignment for 111.81 Gb/s lines. It carries an interleaved double-BCH(1020,988)
+code over GF(2^10), decodes it with hard-decision horizontal and slope
+half-iterations, and delays every word by a constant number of cycles on both
+paths. Both streams are 256 bits wide on one clock of 533.3 MHz, and the
+registers sit on APB. The RTL is Verilog-2005 for ASAP7.
+
+## Block diagram
+
+```
+ sys_tx ──► sx_aln_tx ──► sx_enc ─────────────────────────────────────────────► line_tx
+            FAS, MFAS     ├ sx_ilv (tx) ─► sx_syn (remainders, two sets)
+                          └ q solver ─► parity pages ─► FEC mux ◄─ delay buffer
+
+ line_rx ─► sx_aln_rx ──► sx_ilv (rx) ─► sx_syn ◄──► sx_itr ◄──► sx_bdc × DEC_ENGINES
+            FAS search,      │           (syndromes,    │
+            realignment      │            two sets)     │ bit flips
+                             └──────────► sx_dat ◄──────┘ ──────────────────────► sys_rx
+ APB ◄──► sx_csr (control, status, alarms, counters)
+```
+
+## Features
+
+* Proprietary interleaved double-BCH(1020,988) code: horizontal generator
+  m1·m3·m5·(x^2+x+1), slope generator m1*·m3*·m5*·(x^2+1), diagonal slope map,
+  extra parity solved so that both codes close over the superframe.
+* Encoder with two remainder sets, a constant XOR-network solver over a
+  rotating sub-block register (519 cycles a superframe), parity pages and
+  zero fill of the FEC fields when FEC is off.
+* Decoder with a fixed schedule of 2·ITERATIONS half-iterations and a final
+  scan, DEC_ENGINES closed-form t=3 engines, pipelined admission into
+  per-bank correction FIFOs, cross-syndrome read-modify-write with bypass, and
+  a 6,144-word data buffer in 96 single-port macros with per-macro flip
+  queues.
+* Latency fixed to the cycle: D = 4,800 on receive, D_enc = 3,328 on
+  transmit, for every valid pattern, error load, alignment state and register
+  write.
+* FAS search at all 32 byte offsets, OOF, LOF and MFAS lock with a flywheel,
+  slip detection and deterministic superframe flush.
+* APB registers with control captured per superframe, sticky alarms and
+  saturating counters. The C register header is `sw/sx_regs.h`.
+
+The ports, timing, registers and every rule a user sees are in
+`doc/interface.rst`. The code is defined in `doc/code.rst` and the unit
+contracts in `doc/microarchitecture.rst`.
+
+## Parameters
+
+ITERATIONS (2 to 6, default 4) and DEC_ENGINES (2 to 8, default 4) are the top
+parameters. A pair elaborates only when its schedule fits the budget of 1,880
+cycles. The legal pairs, measured by `make params`, are listed below.
+
+| ITERATIONS | legal DEC_ENGINES |
+|---|---|
+| 2 | 2 to 8 |
+| 3 | 3 to 8 |
+| 4 | 4 to 8 |
+| 5 | 5 to 8 |
+| 6 | 6 to 8 |
+
+## Layout
+
+| folder | content |
+|---|---|
+| `rtl/` | RTL, `sx_top.f` file list, `include/` constants, `tables/` generated tables |
+| `dv/model/` | C reference model over DPI-C |
+| `dv/tb/` | top-level and receive-core testbenches |
+| `dv/units/` | unit testbenches |
+| `dv/checkers/` | bound SystemVerilog checkers |
+| `dv/ram_models/` | behavioural models of the ASAP7 platform macros |
+| `dv/tests/cases/` | test inputs written by the project |
+| `dv/mutants/` | mutant table (deliberate test bugs) |
+| `doc/` | specification and design review |
+| `syn/` | synthesis, timing and elaboration scripts |
+| `scripts/` | table generator, code check, parameter sweep, mutant scripts |
+| `sw/` | register header |
+
+## Build and test
+
+The test command is `make ci`, which `.ci/run` calls after installing the
+Python packages it needs (numpy and galois). It runs `lint` (Verilator -Wall
+and slang on `rtl/sx_top.f`), `elab` (Yosys structural checks), `test` (every
+unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
+with read_slang, slang, Icarus Verilog, gcc and Python 3.
+
+Targets outside CI: `make test-long` (target 3 and the BER curve), `make
+synth` (ASAP7 synthesis and timing), `make params` (parameter sweep) and
+`make tables` (regenerate the constant tables).
+
+## Measured results
+
+Every figure below names the make target that measured it. The simulation
+figures were taken on the RTL of this tree. Tests use fixed named seeds.
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| 1 | every word exactly at D and D_enc, output valid = input valid delayed | met in every top-level test: every sys_rx word at D = 4,800 and every line_tx word at D_enc = 3,328, equal to the model, across clean and BER 1e-3 traffic, alignment with slips and FAS emulation, and CTRL toggled every superframe | `tb-top-*` (in `make test`), `tb-top-target3` |
+| 2 | back-to-back superframes at line rate and at 100 % valid, never a stall | met: 5 back-to-back superframes at 100 % valid, words bit-exact | `tb-top-gaps-full`, `tb-rxc-gaps-full` |
+| 3 | 200 superframes at BER 1e-3, 4 iterations, no residual error | met: 202 superframes, 106,250 channel bit errors, 0 residual bits | `make test-long` (`tb-top-target3`) |
+| 4 | no dropped correction at or below 1e-3 | met: 0 refused corrections at DEC_ENGINES 4 (202 superframes) and 8 (6 superframes) | `tb-top-target3`, `tb-top-target4` |
+
+The BER curve below was printed from RTL runs of the whole loop (20
+superframes per point, 4 iterations, DEC_ENGINES 4) by `make test-long`
+(`tb-top-bercurve`).
+
+| input BER | superframes | channel bit errors | residual bit errors | failed superframes |
+|---|---|---|---|---|
+| 1e-4 | 20 | 1,032 | 0 | 0 |
+| 2e-4 | 20 | 2,074 | 0 | 0 |
+| 5e-4 | 20 | 5,193 | 0 | 0 |
+| 1e-3 | 20 | 10,407 | 0 | 0 |
+| 2e-3 | 20 | 20,839 | 0 | 0 |
+| 3e-3 | 20 | 31,561 | 0 | 0 |
+| 4e-3 | 22 | 45,865 | 4 | 1 |
+
+Other checks, all in `make test` unless stated otherwise, are listed here.
+
+| check | result | make target |
+|---|---|---|
+| generators and single-word decoding against the galois package, encoded superframes close | 24 passed | `test-code` |
+| constant tables equal to the generator's output, A invertible, B block-circulant | passed | `test-tables` |
+| sx_bdc against the model (every single error, doubles, triples, 4+ errors, shortened roots, residue mismatch) | 20,096 passed | `test-bdc` |
+| sx_bdc against independent galois vectors | 6,982 passed | `test-bdc-smoke` |
+| sx_ilv and sx_syn against an independent Python computation | 9 runs passed | `test-ilvsyn` |
+| sx_itr against an independent Python schedule, queue overflow, same-bank bursts | 170 passed | `test-itr` |
+| sx_dat delay, gap restart, flip landing | 20 passed | `test-dat` |
+| sx_enc codeword closure and FEC fields against an independent Python encoder | 9 passed | `test-enc` |
+| aligners and registers | 46 and 12 passed | `test-aln`, `test-csr` |
+| aligner leaves reset with every output known (Icarus, from X) | passed | `test-xprop` |
+| transmit path and receive aligner against the model | 73 passed | `test-xchk` |
+| receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
+| every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
+| mutants of sx_bdc | 4 of 4 killed | `mutants` |
+
+Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
+ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
+black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
+synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
+placement with OpenROAD repair_design, which buffers high-fanout nets but
+counts no wire capacitance, so it is optimistic.
+
+| unit | cells | slack as mapped (ps) | slack after repair_design (ps) |
+|---|---|---|---|
+| sx_bdc | 47,335 | +267 | +885 |
+| sx_syn (MODE 0) | 345,992 | −393 | SYN_REPAIR |
+| sx_ilv (TX 0) | 328,416 | −538 | ILV_REPAIR |
+| sx_itr | ITR_CELLS | ITR_SLACK | not run |
+| sx_dat | 387,361 | −2,579 | +413 |
+| sx_enc | 570,264 | −5,661 | not run |
+| sx_aln_rx | 9,258 | −4,200 | +275 |
+| sx_aln_tx | 442 | +1,208 | +1,285 |
+| sx_csr | 3,013 | +570 | +586 |
+
+Every negative figure as mapped is a register output or gate driving
+hundreds of loads, which ABC does not buffer. The sx_enc figure is set by a
+read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
+The sx_dat figure after repair was taken with the commands of
+`syn/repair.sh` before they were placed there.
+
+
+## Known issues
+
+The items below are open. Each is a known gap, not a passing check.
+
+1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_dat, sx_enc and
+   sx_aln_rx (see the synthesis table). After repair_design the measured
+   units meet 1,875 ps, but that step counts no wire capacitance. sx_enc and
+   sx_itr have no repaired figure yet, and the sx_enc path through the
+   merged sx_syn read-request flop is not fixed.
+2. The whole design (sx_top) has not been synthesized to the end in one
+   run. `make synth` runs it last, and it did not finish in the time this
+   tree was measured.
+3. `make pnr`, `make coverage` and `make formal` do not exist yet. No
+   SymbiYosys proof is written, and only sx_syn takes a reduced row count.
+4. The syndrome invariant (every stored syndrome equals its codeword at each
+   half-iteration boundary) and the exactly-once rule for admitted
+   corrections are checked end to end, by bit-exact data and counters
+   against the model and by the sx_itr unit bench, not by concurrent SVA on
+   the design.
+5. A superframe whose decision never arrives, because the line stops after
+   its last word, is neither decoded nor counted as flushed. The rule that a
+   missing decision at the read-out deadline flushes the superframe is not
+   implemented.
+6. Only the four sx_bdc rows of the mutant table run in CI (all killed).
+   The 23 other rows are drawn and not run, because the runner's reference
+   run fails in a copied tree for `test-itr` (its map bench build) and finds
+   no single summary line in `test-ilvsyn`. Three rows (m08, m09, m13) are
+   marked dropped because timing fixes rewrote their lines, and no new draw
+   has replaced them.
+7. The top-level toggle test keeps CTRL writes at least 16 words away from
+   superframe starts, so a RX_BYPASS write at its sampling edge is not
+   tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
+8. `make test` takes well over the ten-minute aim, mostly in Verilator C++
+   compiles of the wide testbenches.
+9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
+   other pattern is checked against directly built error patterns and a
+   separate Python version of the decoding rule.
+10. The model's counters are compared with the design's at quiet points
+    only, because the model adds them when a superframe is decided.
+11. The `(* keep *)` attributes that hold register copies apart in sx_syn
+    and sx_ilv are Yosys-specific.
