@@ -53,10 +53,12 @@ ALN_VFLAGS := --binary -j 4 --timing --assert -O2 --x-assign unique --x-initial 
               -Wno-fatal -Wno-WIDTH -Wno-UNUSEDPARAM
 
 test-aln:
+	mkdir -p build/alncsr/aln
 	verilator $(ALN_VFLAGS) --top-module tb_aln -Mdir build/alncsr/aln/obj -f dv/units/aln/tb_aln.f > build/alncsr-aln.log 2>&1 || (tail -40 build/alncsr-aln.log; exit 1)
 	build/alncsr/aln/obj/Vtb_aln
 
 test-csr:
+	mkdir -p build/alncsr/csr
 	verilator $(ALN_VFLAGS) --top-module tb_csr -Mdir build/alncsr/csr/obj -f dv/units/csr/tb_csr.f > build/alncsr-csr.log 2>&1 || (tail -40 build/alncsr-csr.log; exit 1)
 	build/alncsr/csr/obj/Vtb_csr
 

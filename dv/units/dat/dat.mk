@@ -28,11 +28,13 @@ dat_lint:
 	  $(DAT_RTL) $(DAT_MODELS)
 
 dat_ram:
+	mkdir -p $(DAT_BUILD)/ram
 	verilator $(DAT_VFLAGS) $(DAT_RAM_XFLAGS) --top-module tb_ram --Mdir $(DAT_BUILD)/ram \
 	  $(DAT_ROOT)/dv/units/dat/tb_ram.sv $(DAT_ROOT)/rtl/sx_dat_dly.v $(DAT_RAMS) $(DAT_MODELS)
 	$(DAT_BUILD)/ram/Vtb_ram
 
 dat_unit:
+	mkdir -p $(DAT_BUILD)/unit
 	verilator $(DAT_VFLAGS) $(DAT_UNIT_XFLAGS) --top-module tb_dat --Mdir $(DAT_BUILD)/unit \
 	  $(DAT_ROOT)/dv/units/dat/dat.vlt $(DAT_CHECKERS) $(DAT_ROOT)/dv/units/dat/tb_dat.sv \
 	  $(DAT_RTL) $(DAT_MODELS)
@@ -40,6 +42,7 @@ dat_unit:
 
 # Widest lane count, outside the default set to keep CI short
 dat_unit_nf24:
+	mkdir -p $(DAT_BUILD)/unit_nf24
 	verilator $(DAT_VFLAGS) $(DAT_UNIT_XFLAGS) +define+TB_NF=24 --top-module tb_dat \
 	  --Mdir $(DAT_BUILD)/unit_nf24 \
 	  $(DAT_ROOT)/dv/units/dat/dat.vlt $(DAT_CHECKERS) $(DAT_ROOT)/dv/units/dat/tb_dat.sv \

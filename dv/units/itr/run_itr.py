@@ -48,6 +48,7 @@ def build(iterations, engines, build_root):
            "-o", "sim", *rtl, bdc,
            os.path.join(ROOT, "dv", "checkers", "sx_itr_chk.sv"),
            os.path.join(HERE, "tb_sx_itr.sv")]
+    os.makedirs(os.path.join(out, "obj"), exist_ok=True)
     res = subprocess.run(cmd, capture_output=True, text=True)
     if res.returncode != 0:
         sys.stderr.write(res.stdout[-4000:] + res.stderr[-4000:])
@@ -61,6 +62,7 @@ def build_map(build_root):
            "-CFLAGS", "-O1", f"-I{ROOT}/rtl/include", "--top-module", "tb_sx_itr_map",
            "--Mdir", os.path.join(out, "obj"), "-o", "sim",
            os.path.join(ROOT, "rtl", "sx_itr_map.v"), os.path.join(HERE, "tb_sx_itr_map.sv")]
+    os.makedirs(os.path.join(out, "obj"), exist_ok=True)
     res = subprocess.run(cmd, capture_output=True, text=True)
     if res.returncode != 0:
         sys.stderr.write(res.stdout[-4000:] + res.stderr[-4000:])
