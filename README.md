@@ -101,9 +101,9 @@ figures were taken on the RTL of this tree. Tests use fixed named seeds.
 | 3 | 200 superframes at BER 1e-3, 4 iterations, no residual error | met: 202 superframes, 106,250 channel bit errors, 0 residual bits | `make test-long` (`tb-top-target3`) |
 | 4 | no dropped correction at or below 1e-3 | met: 0 refused corrections at DEC_ENGINES 4 (202 superframes) and 8 (6 superframes) | `tb-top-target3`, `tb-top-target4` |
 
-The BER curve below was printed from RTL runs of the whole loop (20
-superframes per point, 4 iterations, DEC_ENGINES 4) by `make test-long`
-(`tb-top-bercurve`).
+The BER curve below was printed from RTL runs of the whole loop (4
+iterations, DEC_ENGINES 4) by `make test-long` (`tb-top-bercurve`). A
+failed superframe is one left with a residual error.
 
 | input BER | superframes | channel bit errors | residual bit errors | failed superframes |
 |---|---|---|---|---|
@@ -144,16 +144,18 @@ counts no wire capacitance, so it is optimistic.
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) |
 |---|---|---|---|
 | sx_bdc | 47,335 | +267 | +885 |
-| sx_syn (MODE 0) | 345,992 | −393 | SYN_REPAIR |
-| sx_ilv (TX 0) | 328,416 | −538 | ILV_REPAIR |
-| sx_itr | ITR_CELLS | ITR_SLACK | not run |
+| sx_syn (MODE 0) | 345,992 | −393 | +959 |
+| sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
+| sx_itr | not finished | not finished | not run |
 | sx_dat | 387,361 | −2,579 | +413 |
 | sx_enc | 570,264 | −5,661 | not run |
 | sx_aln_rx | 9,258 | −4,200 | +275 |
 | sx_aln_tx | 442 | +1,208 | +1,285 |
 | sx_csr | 3,013 | +570 | +586 |
 
-Every negative figure as mapped is a register output or gate driving
+The sx_itr run (with its four sx_bdc engines) was still in Yosys's
+optimization passes when this table was written. Every negative figure as
+mapped is a register output or gate driving
 hundreds of loads, which ABC does not buffer. The sx_enc figure is set by a
 read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
 The sx_dat figure after repair was taken with the commands of
@@ -166,9 +168,10 @@ The items below are open. Each is a known gap, not a passing check.
 
 1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_dat, sx_enc and
    sx_aln_rx (see the synthesis table). After repair_design the measured
-   units meet 1,875 ps, but that step counts no wire capacitance. sx_enc and
-   sx_itr have no repaired figure yet, and the sx_enc path through the
-   merged sx_syn read-request flop is not fixed.
+   units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
+   has no repaired figure yet, sx_itr has no synthesis result at all (its
+   run did not finish), and the sx_enc path through the merged sx_syn
+   read-request flop is not fixed.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
    tree was measured.
@@ -192,8 +195,8 @@ The items below are open. Each is a known gap, not a passing check.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
    superframe starts, so a RX_BYPASS write at its sampling edge is not
    tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
-8. `make test` takes well over the ten-minute aim, mostly in Verilator C++
-   compiles of the wide testbenches.
+8. `make ci` took 11 minutes on 8 cores from a clean clone, above the
+   ten-minute aim, mostly in Verilator C++ compiles of the wide testbenches.
 9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
    other pattern is checked against directly built error patterns and a
    separate Python version of the decoding rule.
