@@ -6,7 +6,7 @@
 set -euo pipefail
 
 # Units whose own tests pass in CI
-units_in_ci="sx_bdc"
+units_in_ci="sx_bdc sx_ilv sx_syn sx_aln sx_csr"
 
 # Wall-clock limits in seconds
 build_timeout=900

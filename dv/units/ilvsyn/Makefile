@@ -41,13 +41,15 @@ $(BUILD)/rem/Vsx_ilvsyn_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILE)
 	  $(RTL_FILES) $(CHK_FILES) $(TB_FILE)
 
 test: $(BUILD)/vec/stamp $(BUILD)/syn/Vsx_ilvsyn_tb $(BUILD)/rem/Vsx_ilvsyn_tb
-	@status=0; \
+	@status=0; runs_passed=0; runs_failed=0; \
 	for run in $(addprefix syn/,$(SYN_RUNS)) $(addprefix rem/,$(REM_RUNS)); do \
 	  build=$${run%%/*}; rest=$${run#*/}; t=$${rest%%:*}; p=$${rest##*:}; \
-	  $(BUILD)/$$build/Vsx_ilvsyn_tb +verilator+quiet +test=$$t +vec=$(BUILD)/vec/$$t +pattern=$$p \
-	    > $(BUILD)/$$t.log 2>&1 || status=1; \
+	  if $(BUILD)/$$build/Vsx_ilvsyn_tb +verilator+quiet +test=$$t +vec=$(BUILD)/vec/$$t +pattern=$$p \
+	    > $(BUILD)/$$t.log 2>&1; then runs_passed=$$((runs_passed + 1)); \
+	  else status=1; runs_failed=$$((runs_failed + 1)); fi; \
 	  echo "$$t: `grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/$$t.log || echo 'no result line'`"; \
 	done; \
+	echo "$$runs_passed passed, $$runs_failed failed"; \
 	exit $$status
 
 lint:

@@ -132,7 +132,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
-| mutants of sx_bdc | 4 of 4 killed | `mutants` |
+| mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
 
 Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
 ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
@@ -186,12 +186,14 @@ The items below are open. Each is a known gap, not a passing check.
    its last word, is neither decoded nor counted as flushed. The rule that a
    missing decision at the read-out deadline flushes the superframe is not
    implemented.
-6. Only the four sx_bdc rows of the mutant table run in CI (all killed).
-   The 23 other rows are drawn and not run, because the runner's reference
-   run fails in a copied tree for `test-itr` (its map bench build) and finds
-   no single summary line in `test-ilvsyn`. Three rows (m08, m09, m13) are
-   marked dropped because timing fixes rewrote their lines, and no new draw
-   has replaced them.
+6. Mutants of sx_itr, sx_dat and sx_enc are run but not yet in CI. Of
+   their rows, m12 (sx_itr set pick when both sets are pending) and m14
+   (sx_itr refusal default, probably equivalent because the value is
+   overwritten) survive, m17 (sx_dat output valid stuck low) ends without a
+   result line the runner accepts, and m20 and m23 (sx_enc) match more than
+   one line. Seven rows (m08, m09, m13, m16, m19 and, until redrawn, m20
+   and m23) are dropped or unusable because timing fixes rewrote their
+   lines, and no new draw has replaced them.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
    superframe starts, so a RX_BYPASS write at its sampling edge is not
    tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
