@@ -197,7 +197,7 @@ The items below are open. Each is a known gap, not a passing check.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
    superframe starts, so a RX_BYPASS write at its sampling edge is not
    tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
-8. `make ci` took 11 minutes on 8 cores from a clean clone, above the
+8. `make ci` took 12 minutes on 8 cores from a clean clone, above the
    ten-minute aim, mostly in Verilator C++ compiles of the wide testbenches.
 9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
    other pattern is checked against directly built error patterns and a
