@@ -146,17 +146,16 @@ counts no wire capacitance, so it is optimistic.
 | sx_bdc | 47,335 | +267 | +885 |
 | sx_syn (MODE 0) | 345,992 | −393 | +959 |
 | sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
-| sx_itr | not finished | not finished | not run |
+| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 |
 | sx_dat | 387,361 | −2,579 | +413 |
 | sx_enc | 570,264 | −5,661 | not run |
 | sx_aln_rx | 9,258 | −4,200 | +275 |
 | sx_aln_tx | 442 | +1,208 | +1,285 |
 | sx_csr | 3,013 | +570 | +586 |
 
-The sx_itr run (with its four sx_bdc engines) was still in Yosys's
-optimization passes when this table was written. Every negative figure as
-mapped is a register output or gate driving
-hundreds of loads, which ABC does not buffer. The sx_enc figure is set by a
+Every negative figure as mapped is a register output or gate driving
+hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
+1,828 ps on its own output). The sx_enc figure is set by a
 read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
 The sx_dat figure after repair was taken with the commands of
 `syn/repair.sh` before they were placed there.
@@ -166,11 +165,10 @@ The sx_dat figure after repair was taken with the commands of
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_dat, sx_enc and
-   sx_aln_rx (see the synthesis table). After repair_design the measured
-   units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
-   has no repaired figure yet, sx_itr has no synthesis result at all (its
-   run did not finish), and the sx_enc path through the merged sx_syn
+1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat,
+   sx_enc and sx_aln_rx (see the synthesis table). After repair_design the
+   measured units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
+   has no repaired figure yet, and the sx_enc path through the merged sx_syn
    read-request flop is not fixed.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
