@@ -86,6 +86,20 @@ D_enc      3,328  at least SF_MAX (2,550) + encoder tail (160) + solve and
 
 D is 9.0 µs at 533.3 MHz, below the 14.0 µs limit.
 
+The late-superframe limits of sections 5.4 and 6.1 are given below. Each is
+exact at the ports, so a test can place an input on either side of it.
+
+===============  =====  ====================================================
+Constant         Value  Meaning
+===============  =====  ====================================================
+SX_RX_DEADLINE   4,736  edges from the first word of a receive superframe
+                        to its read-out deadline (D less the read-out
+                        margin of 64)
+SX_TX_LATE_SPAN  2,640  largest t2039 − t119 of a transmit superframe that
+                        is not late (D_enc less the encoder tail of 160,
+                        the solve of 519 and the FEC read pipeline)
+===============  =====  ====================================================
+
 4.2 Valid patterns
 ------------------
 
@@ -94,9 +108,11 @@ defined when the 2,040 words of every superframe arrive within SF_MAX =
 2,550 cycles of its first word (a mean valid duty of 80 % or more). The
 nominal gearbox pattern is 9 valid cycles in every 11 (81.8 %). The
 maximal gapping used by the tests is 2,040 valid cycles followed by 510
-idle cycles, and 4 valid cycles in every 5. A superframe that takes longer
-than SF_MAX still leaves at D, and the half-iterations that cannot finish
-before its read-out deadline are skipped and counted.
+idle cycles, and 4 valid cycles in every 5. The duty is measured over each
+superframe alone, from the edge that samples its first word to the edge
+that samples its last. A superframe that takes longer than SF_MAX still
+leaves at D (or D_enc), every word in place, but its decoding or encoding
+may be cut short as sections 5.4 and 6.1 state.
 
 4.3 Reset
 ---------
@@ -183,6 +199,27 @@ end before the read-out deadline of its superframe is skipped and counted
 in CNT_SKIPPED. With RX_BYPASS captured at a superframe start, that
 superframe is not decoded and passes uncorrected.
 
+5.4 Late superframes
+--------------------
+
+Each superframe has a read-out deadline, the edge t0 + SX_RX_DEADLINE,
+where t0 is the edge that samples its first word on line_rx. No flip of
+the superframe lands at or after its deadline. A superframe whose decision
+(section 5.2) has not arrived by its deadline is flushed at the deadline.
+It passes at D uncorrected, it is counted in CNT_FLUSHED and sets the
+FLUSH alarm, and a decision that arrives later is ignored. This happens
+when the line stops after the last word of a superframe, whatever the
+length of the stop.
+
+A superframe decided ok and not bypassed starts its schedule when its
+syndromes are final, with the time left to its deadline. Every
+half-iteration that would not end before the deadline is skipped and
+counted in CNT_SKIPPED. A final scan that would not end before the deadline
+is skipped too, counted in CNT_SKIPPED as one step, and its rows are not
+counted in CNT_H_UNCORR or CNT_S_UNCORR. Such a superframe is still counted
+in CNT_DECODED, because its schedule started. A superframe that arrives
+within SF_MAX is never flushed by its deadline and skips nothing.
+
 6 Transmit path
 ===============
 
@@ -197,6 +234,19 @@ the first sys_tx_sof pass unchanged.
 
 Every superframe leaves with its FEC fields set to the parity of the code
 definition when TX_FEC_EN was set at its start, or to zero otherwise.
+
+6.1 Late superframes
+--------------------
+
+The parity of a superframe is complete a fixed number of edges after its
+last word is sampled, and its first FEC field (the lower half of word 119)
+leaves D_enc edges after word 119 is sampled. A superframe is late when
+t2039 − t119 > SX_TX_LATE_SPAN, where t119 and t2039 are the edges that
+sample its words 119 and 2,039 on sys_tx. Every FEC field of a late
+superframe is sent as zeros, while FAS, MFAS and payload leave unchanged.
+A late superframe is counted in CNT_TX_LATE and sets the TX_LATE alarm
+when its first FEC field leaves. The next superframe is encoded normally.
+A superframe that arrives within SF_MAX is never late.
 
 7 Registers
 ===========
@@ -215,7 +265,7 @@ Address  Name          Type  Reset         Content
 0x010    STATUS        RO    0x00000001    [0] OOF, [1] LOF, [2] MFAS_LOCK, [3] TX_FRAMED
 0x014    ALARM         W1C   0x00000000    sticky: [0] OOF, [1] LOF, [2] LOM, [3] SLIP,
                                            [4] FLUSH, [5] TX_SOF, [6] DROP, [7] SKIP,
-                                           [8] UNCORR
+                                           [8] UNCORR, [9] TX_LATE
 0x020    CNT_H_ONES    RC    0             corrected bits received as one, horizontal
 0x024    CNT_H_ZEROS   RC    0             corrected bits received as zero, horizontal
 0x028    CNT_S_ONES    RC    0             corrected bits received as one, slope
@@ -223,16 +273,18 @@ Address  Name          Type  Reset         Content
 0x030    CNT_H_UNCORR  RC    0             horizontal rows nonzero at the final scan
 0x034    CNT_S_UNCORR  RC    0             slope rows nonzero at the final scan
 0x038    CNT_DROPPED   RC    0             refused corrections
-0x03C    CNT_SKIPPED   RC    0             skipped half-iterations
+0x03C    CNT_SKIPPED   RC    0             skipped half-iterations and scans
 0x040    CNT_FLUSHED   RC    0             flushed superframes
 0x044    CNT_DECODED   RC    0             superframes decoded
+0x048    CNT_TX_LATE   RC    0             late transmit superframes
 =======  ============  ====  ============  ==================================================
 
 ALARM bits are set as follows: OOF when the OOF state is entered (not by
 reset), LOF when LOF rises, LOM whenever MFAS lock is lost, SLIP on every
 badly errored FAS while in frame, FLUSH when a superframe is flushed,
 TX_SOF on a misplaced sys_tx_sof, DROP on a refused correction, SKIP on a
-skipped half-iteration and UNCORR on a final scan with a nonzero count.
+skipped half-iteration or final scan, UNCORR on a final scan with a
+nonzero count and TX_LATE on a late transmit superframe.
 
 Counters saturate at 0xFFFFFFFF. A bit is counted by the old value it held
 when its flip was applied, so a bit flipped twice counts twice.

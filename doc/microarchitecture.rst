@@ -204,6 +204,15 @@ SX_FQ_DEPTH        15     entries of each flip queue
 SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
 =================  =====  ==================================================
 
+Deadlines are kept per set by a down-counter loaded at ilv_sf_start with
+the cycles left to the read-out deadline and held at zero once it gets
+there, so no deadline can wrap back into range however long the line
+stops. A set whose superframe is still undecided when its counter reaches
+zero is flushed: itr_flushed pulses, the open superframe is closed as not
+ok and a later aln_rx_sf_end for it is ignored. A schedule loads its time
+left from the counter of its set. A final scan that does not fit pulses
+sched_skip like a skipped half-iteration, and itr_scan_valid stays low.
+
 The counter events are timed as follows. itr_flushed pulses one cycle after
 aln_rx_sf_end with sf_ok low, bypassed or not. itr_decoded pulses at the
 end of every schedule, and itr_scan_valid with it when the scan ran.
@@ -245,6 +254,17 @@ bit, and each bank word holds one sub-block by eight columns, placed in bank
 to the last page write. Measured against t0, the edge that samples the
 first word of a superframe, the pages are complete by t0 + 3,157 at the
 latest, and the first FEC field is read no earlier than t0 + 3,443.
+
+The solve of a superframe starts SX_ENC_TAIL = 160 cycles after its last
+word enters sx_enc, not at syn_done, so the page is complete a fixed time
+after the last word and the late rule of the interface specification is
+exact at the ports. syn_done always comes earlier (97 cycles at 100 %
+valid), and an assertion checks it. Each page has a ready flag, set by the
+last page write of a solve and cleared when the FEC mux has read the last
+FEC field of the superframe that used the page. The mux samples the flag of
+its page at the first FEC field of every superframe and holds the result to
+the end of the superframe. A superframe that finds its page not ready has
+every FEC field zero-filled and raises enc_tx_late once.
 
 sx_enc holds its own sx_ilv (TX = 1) and sx_syn (remainder mode), the psum
 step and the q solver (q = B·psum, one sub-block row group at a time over a
