@@ -89,16 +89,20 @@ D is 9.0 µs at 533.3 MHz, below the 14.0 µs limit.
 The late-superframe limits of sections 5.4 and 6.1 are given below. Each is
 exact at the ports, so a test can place an input on either side of it.
 
-===============  =====  ====================================================
-Constant         Value  Meaning
-===============  =====  ====================================================
-SX_RX_DEADLINE   4,736  edges from the first word of a receive superframe
-                        to its read-out deadline (D less the read-out
-                        margin of 64)
-SX_TX_LATE_SPAN  2,640  largest t2039 − t119 of a transmit superframe that
-                        is not late (D_enc less the encoder tail of 160,
-                        the solve of 519 and the FEC read pipeline)
-===============  =====  ====================================================
+================  =====  ===================================================
+Constant          Value  Meaning
+================  =====  ===================================================
+SX_RX_DEADLINE    4,736  edges from t0 to the read-out deadline (D less the
+                         read-out margin of 64 and the aligner latency)
+SX_RX_FLUSH       4,734  edges from t0 at or after which a decision flushes
+                         its superframe (SX_RX_DEADLINE less SX_ALN_RX_LAT)
+SX_RX_START_TAIL  160    edges from t2039 to the earliest schedule start
+SX_RX_START_LAT   4      edges from tE to the earliest schedule start
+SX_TX_LATE_SPAN   2,640  largest t2039 − t119 of a transmit superframe that
+                         is not late (D_enc less the framer latency, the
+                         encoder tail of 160, the solve of 519 and the
+                         flag and read lead of the FEC mux)
+================  =====  ===================================================
 
 4.2 Valid patterns
 ------------------
@@ -202,23 +206,29 @@ superframe is not decoded and passes uncorrected.
 5.4 Late superframes
 --------------------
 
-Each superframe has a read-out deadline, the edge t0 + SX_RX_DEADLINE,
-where t0 is the edge that samples its first word on line_rx. No flip of
-the superframe lands at or after its deadline. A superframe whose decision
-(section 5.2) has not arrived by its deadline is flushed at the deadline.
-It passes at D uncorrected, it is counted in CNT_FLUSHED and sets the
-FLUSH alarm, and a decision that arrives later is ignored. This happens
-when the line stops after the last word of a superframe, whatever the
-length of the stop.
+Each receive superframe has a read-out deadline, the edge t0 +
+SX_RX_DEADLINE, where t0 is the edge that samples its first word on
+line_rx, and no flip of the superframe lands at or after it. Let t2039 be
+the edge that samples its last word and tE the edge that samples the first
+valid word after it, which carries the decision of section 5.2. The
+superframe is flushed when tE ≥ t0 + SX_RX_FLUSH, which happens when the
+line stops for long enough after the last word or inside the superframe.
+A flushed superframe passes at D uncorrected, is counted once in
+CNT_FLUSHED and sets the FLUSH alarm, and its decision is ignored whatever
+it says.
 
-A superframe decided ok and not bypassed starts its schedule when its
-syndromes are final, with the time left to its deadline. Every
-half-iteration that would not end before the deadline is skipped and
-counted in CNT_SKIPPED. A final scan that would not end before the deadline
-is skipped too, counted in CNT_SKIPPED as one step, and its rows are not
-counted in CNT_H_UNCORR or CNT_S_UNCORR. Such a superframe is still counted
-in CNT_DECODED, because its schedule started. A superframe that arrives
-within SF_MAX is never flushed by its deadline and skips nothing.
+A superframe decided ok and not bypassed starts its schedule at the edge
+tS = max(t2039 + SX_RX_START_TAIL, tE + SX_RX_START_LAT), whatever the
+valid pattern of its words, and has L = t0 + SX_RX_DEADLINE − tS cycles.
+Its first n = min(2·ITERATIONS, ⌊L / SX_HALF⌋) half-iterations run and
+the others are skipped. The final scan runs when L − n·SX_HALF ≥
+SX_SCAN_CYCLES and is skipped otherwise. Every skipped half-iteration and
+a skipped scan count one each in CNT_SKIPPED, and the rows of a skipped
+scan are not counted in CNT_H_UNCORR or CNT_S_UNCORR. The superframe is
+counted in CNT_DECODED, because its schedule started.
+
+A superframe whose 2,040 words and the word after them all arrive within
+SF_MAX of t0 is never flushed and skips nothing.
 
 6 Transmit path
 ===============
@@ -233,7 +243,8 @@ raised one edge after the misplaced sys_tx_sof is sampled. Words before
 the first sys_tx_sof pass unchanged.
 
 Every superframe leaves with its FEC fields set to the parity of the code
-definition when TX_FEC_EN was set at its start, or to zero otherwise.
+definition when TX_FEC_EN was set at its start and it is not late (section
+6.1), or to zero otherwise.
 
 6.1 Late superframes
 --------------------
@@ -244,9 +255,11 @@ leaves D_enc edges after word 119 is sampled. A superframe is late when
 t2039 − t119 > SX_TX_LATE_SPAN, where t119 and t2039 are the edges that
 sample its words 119 and 2,039 on sys_tx. Every FEC field of a late
 superframe is sent as zeros, while FAS, MFAS and payload leave unchanged.
-A late superframe is counted in CNT_TX_LATE and sets the TX_LATE alarm
-when its first FEC field leaves. The next superframe is encoded normally.
-A superframe that arrives within SF_MAX is never late.
+Lateness is judged whatever TX_FEC_EN was at the start of the superframe,
+so a late superframe is counted with FEC off too. It is counted in
+CNT_TX_LATE and sets the TX_LATE alarm at the edge t119 + D_enc, when its
+first FEC field leaves. The next superframe is encoded normally. A
+superframe that arrives within SF_MAX is never late.
 
 7 Registers
 ===========
