@@ -207,11 +207,17 @@ SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
 Deadlines are kept per set by a down-counter loaded at ilv_sf_start with
 the cycles left to the read-out deadline and held at zero once it gets
 there, so no deadline can wrap back into range however long the line
-stops. A set whose superframe is still undecided when its counter reaches
-zero is flushed: itr_flushed pulses, the open superframe is closed as not
-ok and a later aln_rx_sf_end for it is ignored. A schedule loads its time
-left from the counter of its set. A final scan that does not fit pulses
-sched_skip like a skipped half-iteration, and itr_scan_valid stays low.
+stops. A set whose superframe is still undecided when its counter passes the
+flush point is flushed: itr_flushed pulses once, the open superframe is
+closed as not ok and a later aln_rx_sf_end for it is ignored. A decision
+that meets the flush point in one cycle loses to it. A schedule starts at
+the later of a fixed tail after the last word of its superframe and a
+fixed latency after the decision, never at syn_done, so the number of
+half-iterations that run is a function of port timing alone. syn_done
+always comes before the tail ends, and an assertion checks it. The
+schedule loads its time left from the counter of its set. A final scan
+that does not fit pulses sched_skip like a skipped half-iteration, and
+itr_scan_valid stays low.
 
 The counter events are timed as follows. itr_flushed pulses one cycle after
 aln_rx_sf_end with sf_ok low, bypassed or not. itr_decoded pulses at the
@@ -260,8 +266,9 @@ word enters sx_enc, not at syn_done, so the page is complete a fixed time
 after the last word and the late rule of the interface specification is
 exact at the ports. syn_done always comes earlier (97 cycles at 100 %
 valid), and an assertion checks it. Each page has a ready flag, set by the
-last page write of a solve and cleared when the FEC mux has read the last
-FEC field of the superframe that used the page. The mux samples the flag of
+last page write of a solve and cleared when the FEC mux passes the last
+FEC position of the superframe that used the page, whether FEC is on or
+off. The mux samples the flag of
 its page at the first FEC field of every superframe and holds the result to
 the end of the superframe. A superframe that finds its page not ready has
 every FEC field zero-filled and raises enc_tx_late once.
