@@ -1,6 +1,7 @@
 /* ============================================================================
  * sx_model.c : DPI entry points, framers, aligner and generators
  * ============================================================================ */
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -92,7 +93,11 @@ typedef struct {
     int       mfas;
     int       sf_pos;
     int       fec_en;
+    int       late;
     long long sf_first;
+    long long fec_due;
+    long long t119;
+    long long edge;
     queue_t   out;
 } tx_state_t;
 
@@ -116,14 +121,23 @@ typedef struct {
     int       sf_pos;
     int       sf_ok;
     int       sf_bypass;
+    int       sf_flushed;
     long long sf_first;
+    long long bypass_due;
+    long long t0;
+    long long t_last;
+    long long edge;
     queue_t   out;
 } rx_state_t;
 
 typedef struct {
-    uint32_t words[SX_SF_WORDS][SX_WORD_ELEMS];
-    int      count;
-    queue_t  out;
+    int       count;
+    int       flushed;
+    long long sf_first;
+    long long t0;
+    long long t_last;
+    long long edge;
+    queue_t   out;
 } core_state_t;
 
 typedef struct {
@@ -133,6 +147,8 @@ typedef struct {
 
 static int           started;
 static int           iterations = 4;
+static int           dec_engines = 4;
+static long long     edge_now;
 static uint64_t      counters[SX_CNT_NUM];
 static int           alarms;
 static tx_state_t    tx;
@@ -178,13 +194,19 @@ static void model_reset(void)
     memset(counters, 0, sizeof counters);
     alarms = 0;
 
+    edge_now = 0;
+
     queue_clear(&tx.out);
     tx.started = 0;
     tx.frame_pos = 0;
     tx.mfas = 0;
     tx.sf_pos = -1;
     tx.fec_en = 0;
+    tx.late = 0;
     tx.sf_first = 0;
+    tx.fec_due = -1;
+    tx.t119 = -1;
+    tx.edge = 0;
 
     queue_clear(&rx.out);
     memset(rx.prev, 0, sizeof rx.prev);
@@ -206,18 +228,58 @@ static void model_reset(void)
     rx.sf_pos = 0;
     rx.sf_ok = 0;
     rx.sf_bypass = 0;
+    rx.sf_flushed = 0;
     rx.sf_first = 0;
+    rx.bypass_due = -1;
+    rx.t0 = 0;
+    rx.t_last = 0;
+    rx.edge = 0;
 
     queue_clear(&core.out);
     core.count = 0;
+    core.flushed = 0;
+    core.sf_first = 0;
+    core.t0 = 0;
+    core.t_last = 0;
+    core.edge = 0;
 }
 
 void sx_m_init(int iteration_count)
 {
+    sx_m_init_params(iteration_count, 4);
+}
+
+void sx_m_init_params(int iteration_count, int engine_count)
+{
     sx_code_setup();
     started = 1;
     iterations = iteration_count < 0 ? 0 : iteration_count;
+    dec_engines = engine_count < 1 ? 1 : engine_count;
     model_reset();
+}
+
+int sx_m_limit(const char *name)
+{
+    static const struct {
+        const char *name;
+        int         value;
+    } limits[] = {
+        {"SX_RX_DEADLINE", SX_RX_DEADLINE},
+        {"SX_RX_FLUSH", SX_RX_FLUSH},
+        {"SX_RX_START_TAIL", SX_RX_START_TAIL},
+        {"SX_RX_START_LAT", SX_RX_START_LAT},
+        {"SX_TX_LATE_SPAN", SX_TX_LATE_SPAN},
+        {"SX_SCAN_CYCLES", SX_SCAN_CYCLES},
+    };
+    size_t i;
+
+    if (name && strcmp(name, "SX_HALF") == 0)
+        return (SX_HALF_READS + dec_engines - 1) / dec_engines + SX_HALF_DRAIN;
+    for (i = 0; name && i < sizeof limits / sizeof limits[0]; i++)
+        if (strcmp(name, limits[i].name) == 0)
+            return limits[i].value;
+    fprintf(stderr, "sx_model: unknown limit %s\n", name ? name : "(null)");
+    abort();
 }
 
 void sx_m_reset(void)
@@ -347,6 +409,60 @@ static void zero_fec_halves(uint32_t *word, int sf_word)
 }
 
 /* ----------------------------------------------------------------------------
+ * Schedule cut by the read-out deadline
+ * ---------------------------------------------------------------------------- */
+static int schedule_halves(long long t0, long long t_last, long long t_end, int *scan)
+{
+    long long half = (SX_HALF_READS + dec_engines - 1) / dec_engines + SX_HALF_DRAIN;
+    long long start = t_last + SX_RX_START_TAIL;
+    long long left;
+    long long halves;
+
+    if (t_end + SX_RX_START_LAT > start)
+        start = t_end + SX_RX_START_LAT;
+    left = t0 + SX_RX_DEADLINE - start;
+
+    /* A start past the deadline runs nothing, as the deadline counter holds
+     * at zero rather than going negative. */
+    halves = left < 0 ? 0 : left / half;
+    if (halves > 2 * iterations)
+        halves = 2 * iterations;
+    *scan = left - halves * half >= SX_SCAN_CYCLES;
+    return (int)halves;
+}
+
+static void decode_words(long long first, queue_t *queue, int count, int halves, int scan)
+{
+    sx_dec_stats_t stats;
+    int skipped = 2 * iterations - halves + (scan ? 0 : 1);
+    int w;
+
+    memset(&stats, 0, sizeof stats);
+    memset(work_words, 0, sizeof work_words);
+    for (w = 0; w < count; w++)
+        memcpy(work_words[w], queue_at(queue, first + w)->data, sizeof work_words[w]);
+    sx_array_from_words(&work_array, (const uint32_t(*)[SX_WORD_ELEMS])work_words);
+    sx_iterate(&work_array, halves, scan, &stats);
+    sx_array_to_words(&work_array, work_words);
+    count_stats(&stats);
+    count_add(SX_CNT_DECODED, 1);
+    if (skipped) {
+        count_add(SX_CNT_SKIPPED, (uint64_t)skipped);
+        alarms |= SX_ALM_SKIP;
+    }
+    for (w = 0; w < count; w++)
+        memcpy(queue_at(queue, first + w)->data, work_words[w], sizeof work_words[w]);
+}
+
+static void release_words(queue_t *queue, long long first)
+{
+    long long index;
+
+    for (index = first; index < queue->tail; index++)
+        queue_at(queue, index)->final = 1;
+}
+
+/* ----------------------------------------------------------------------------
  * Transmit path
  * ---------------------------------------------------------------------------- */
 static void tx_close_superframe(void)
@@ -365,14 +481,35 @@ static void tx_close_superframe(void)
     }
 }
 
-void sx_m_tx_push(const svBitVecVal *data, int sof, int ctrl)
+/* Late superframe: FEC fields sent as zeros, counted whatever TX_FEC_EN */
+static void tx_late(long long edge)
+{
+    long long index;
+
+    if (tx.sf_pos < 0 || tx.t119 < 0 || tx.late || edge - tx.t119 <= SX_TX_LATE_SPAN)
+        return;
+    tx.late = 1;
+    count_add(SX_CNT_TX_LATE, 1);
+    alarms |= SX_ALM_TX_LATE;
+    for (index = tx.sf_first; index < tx.out.tail; index++) {
+        entry_t *entry = queue_at(&tx.out, index);
+        int w = (int)(index - tx.sf_first);
+
+        if (sx_word_has_fec(w))
+            zero_fec_halves(entry->data, w);
+        entry->final = 1;
+    }
+}
+
+static void tx_push(const uint32_t *data, int sof, int ctrl, long long edge)
 {
     uint32_t word[SX_WORD_ELEMS];
     int final = 1;
     int i;
 
-    ensure_started();
     memcpy(word, data, sizeof word);
+    tx.edge = edge;
+    tx_late(edge);
 
     if (!tx.started) {
         if (sof) {
@@ -396,14 +533,22 @@ void sx_m_tx_push(const svBitVecVal *data, int sof, int ctrl)
         word_set_byte(word, FAS_BYTES, tx.mfas);
         if ((tx.mfas & 3) == 0 && tx.sf_pos < 0) {
             tx.sf_pos = 0;
-            tx.fec_en = ctrl & 1;
+            tx.late = 0;
+            tx.t119 = -1;
             tx.sf_first = tx.out.tail;
+            tx.fec_due = -1;
+            if (ctrl < 0)
+                tx.fec_due = edge + 1;
+            else
+                tx.fec_en = ctrl & 1;
         }
     }
+    if (tx.sf_pos == 119)
+        tx.t119 = edge;
 
     /* FEC fields */
     if (tx.sf_pos >= 0 && sx_word_has_fec(tx.sf_pos)) {
-        if (tx.fec_en)
+        if (tx.fec_en && !tx.late)
             final = 0;
         else
             zero_fec_halves(word, tx.sf_pos);
@@ -411,15 +556,28 @@ void sx_m_tx_push(const svBitVecVal *data, int sof, int ctrl)
     queue_push(&tx.out, word, 0, final);
 
     if (tx.sf_pos >= 0 && ++tx.sf_pos == SX_SF_WORDS) {
-        if (tx.fec_en)
+        if (tx.fec_en && !tx.late)
             tx_close_superframe();
         tx.sf_pos = -1;
+        tx.t119 = -1;
     }
 
     if (++tx.frame_pos == SX_FRAME_WORDS) {
         tx.frame_pos = 0;
         tx.mfas = (tx.mfas + 1) & 0xff;
     }
+}
+
+void sx_m_tx_push(const svBitVecVal *data, int sof, int ctrl)
+{
+    ensure_started();
+    tx_push(data, sof, ctrl & 0x7fffffff, tx.edge + 1);
+}
+
+void sx_m_tx_push_at(const svBitVecVal *data, int sof)
+{
+    ensure_started();
+    tx_push(data, sof, -1, edge_now);
 }
 
 int sx_m_tx_pop(svBitVecVal *data)
@@ -465,36 +623,40 @@ static void rx_mfas(int mfas)
     rx.have_last = 1;
 }
 
-static void rx_close_superframe(void)
+/* Flush at the deadline: counted once, the later decision is ignored */
+static void rx_flush(void)
 {
-    int decode = rx.sf_ok && !rx.sf_bypass;
-    int w;
-
-    if (!rx.sf_ok) {
-        count_add(SX_CNT_FLUSHED, 1);
-        alarms |= SX_ALM_FLUSH;
-    }
-    if (decode) {
-        sx_dec_stats_t stats;
-
-        memset(&stats, 0, sizeof stats);
-        for (w = 0; w < SX_SF_WORDS; w++)
-            memcpy(work_words[w], queue_at(&rx.out, rx.sf_first + w)->data, sizeof work_words[w]);
-        sx_array_from_words(&work_array, (const uint32_t(*)[SX_WORD_ELEMS])work_words);
-        sx_iterate(&work_array, iterations, &stats);
-        sx_array_to_words(&work_array, work_words);
-        count_stats(&stats);
-        count_add(SX_CNT_DECODED, 1);
-    }
-    for (w = 0; w < SX_SF_WORDS; w++) {
-        entry_t *entry = queue_at(&rx.out, rx.sf_first + w);
-        if (decode)
-            memcpy(entry->data, work_words[w], sizeof entry->data);
-        entry->final = 1;
-    }
+    rx.sf_flushed = 1;
+    count_add(SX_CNT_FLUSHED, 1);
+    alarms |= SX_ALM_FLUSH;
+    release_words(&rx.out, rx.sf_first);
 }
 
-void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
+static void rx_deadline(long long edge)
+{
+    if (rx.sf_active && !rx.sf_flushed && edge >= rx.t0 + SX_RX_FLUSH)
+        rx_flush();
+}
+
+static void rx_close_superframe(long long edge)
+{
+    int halves;
+    int scan;
+
+    if (rx.sf_flushed)
+        return;
+    if (!rx.sf_ok) {
+        rx_flush();
+        return;
+    }
+    if (!rx.sf_bypass) {
+        halves = schedule_halves(rx.t0, rx.t_last, edge, &scan);
+        decode_words(rx.sf_first, &rx.out, SX_SF_WORDS, halves, scan);
+    }
+    release_words(&rx.out, rx.sf_first);
+}
+
+static void rx_push(const uint32_t *data, int ctrl, int lof_frames, long long edge)
 {
     uint32_t word[SX_WORD_ELEMS];
     uint32_t found = 0;
@@ -505,7 +667,8 @@ void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
     int final = 1;
     int o, i;
 
-    ensure_started();
+    rx.edge = edge;
+    rx_deadline(edge);
     slot = (int)(rx.words % SX_FRAME_WORDS);
 
     /* FAS search at every offset while out of frame */
@@ -565,8 +728,10 @@ void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
         if (rx.oof || !rx.lock || fas_bad)
             rx.sf_ok = 0;
         if (rx.sf_pos == SX_SF_WORDS) {
-            rx_close_superframe();
+            rx_close_superframe(edge);
             rx.sf_active = 0;
+        } else {
+            rx.t_last = edge;
         }
     }
 
@@ -575,13 +740,20 @@ void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
         rx.sf_active = 1;
         rx.sf_pos = 0;
         rx.sf_ok = 1;
-        rx.sf_bypass = (ctrl >> 1) & 1;
+        rx.sf_flushed = 0;
         rx.sf_first = rx.out.tail;
+        rx.t0 = edge;
+        rx.t_last = edge;
+        rx.bypass_due = -1;
+        if (ctrl < 0)
+            rx.bypass_due = edge + 3;
+        else
+            rx.sf_bypass = (ctrl >> 1) & 1;
     }
 
     if (rx.sf_active) {
         sof = rx.sf_pos % SX_FRAME_WORDS == 0;
-        final = 0;
+        final = rx.sf_flushed;
     }
     queue_push(&rx.out, word, sof, final);
 
@@ -602,6 +774,18 @@ void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
 
     memcpy(rx.prev, data, sizeof rx.prev);
     rx.words++;
+}
+
+void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames)
+{
+    ensure_started();
+    rx_push(data, ctrl & 0x7fffffff, lof_frames, rx.edge + 1);
+}
+
+void sx_m_rx_push_at(const svBitVecVal *data, int lof_frames)
+{
+    ensure_started();
+    rx_push(data, -1, lof_frames, edge_now);
 }
 
 int sx_m_rx_pop(svBitVecVal *data, int *sof)
@@ -636,41 +820,108 @@ void sx_m_alarm_clear(int mask)
 /* ----------------------------------------------------------------------------
  * Core path
  * ---------------------------------------------------------------------------- */
+static void core_flush(void)
+{
+    core.flushed = 1;
+    count_add(SX_CNT_FLUSHED, 1);
+    alarms |= SX_ALM_FLUSH;
+    release_words(&core.out, core.sf_first);
+}
+
+static void core_deadline(long long edge)
+{
+    if (core.count > 0 && !core.flushed && edge >= core.t0 + SX_RX_FLUSH)
+        core_flush();
+}
+
+static void core_push(const uint32_t *data, long long edge)
+{
+    core.edge = edge;
+    core_deadline(edge);
+    if (core.count == SX_SF_WORDS)
+        return;
+    if (core.count == 0) {
+        core.sf_first = core.out.tail;
+        core.flushed = 0;
+        core.t0 = edge;
+    }
+    core.t_last = edge;
+    queue_push(&core.out, data, core.count % SX_FRAME_WORDS == 0, core.flushed);
+    core.count++;
+}
+
+static void core_decide(int decode, long long edge)
+{
+    int halves;
+    int scan;
+
+    core_deadline(edge);
+    if (core.count == 0)
+        return;
+    if (!core.flushed) {
+        if (!decode) {
+            core_flush();
+        } else {
+            halves = schedule_halves(core.t0, core.t_last, edge, &scan);
+            decode_words(core.sf_first, &core.out, core.count, halves, scan);
+        }
+    }
+    release_words(&core.out, core.sf_first);
+    core.count = 0;
+    core.flushed = 0;
+}
+
 void sx_m_core_push(const svBitVecVal *data)
 {
     ensure_started();
-    if (core.count < SX_SF_WORDS)
-        memcpy(core.words[core.count++], data, sizeof core.words[0]);
+    core_push(data, core.edge + 1);
 }
 
 void sx_m_core_decode(int decode)
 {
-    int w;
-
     ensure_started();
-    if (core.count == 0)
-        return;
-    for (w = core.count; w < SX_SF_WORDS; w++)
-        memset(core.words[w], 0, sizeof core.words[w]);
-    if (decode) {
-        sx_dec_stats_t stats;
+    core_decide(decode, core.edge + 1);
+}
 
-        memset(&stats, 0, sizeof stats);
-        sx_array_from_words(&work_array, (const uint32_t(*)[SX_WORD_ELEMS])core.words);
-        sx_iterate(&work_array, iterations, &stats);
-        sx_array_to_words(&work_array, core.words);
-        count_stats(&stats);
-        count_add(SX_CNT_DECODED, 1);
-    }
-    for (w = 0; w < core.count; w++)
-        queue_push(&core.out, core.words[w], w % SX_FRAME_WORDS == 0, 1);
-    core.count = 0;
+void sx_m_core_push_at(const svBitVecVal *data)
+{
+    ensure_started();
+    core_push(data, edge_now);
+}
+
+void sx_m_core_decide(int decode)
+{
+    ensure_started();
+    core_decide(decode, edge_now);
 }
 
 int sx_m_core_pop(svBitVecVal *data)
 {
     ensure_started();
     return queue_pop(&core.out, data, NULL);
+}
+
+/* ----------------------------------------------------------------------------
+ * Edges
+ * ---------------------------------------------------------------------------- */
+void sx_m_edge(long long edge, int ctrl)
+{
+    ensure_started();
+    edge_now = edge;
+
+    /* Control capture, seen as it stood before this edge's write */
+    if (tx.fec_due >= 0 && edge >= tx.fec_due) {
+        tx.fec_en = ctrl & 1;
+        tx.fec_due = -1;
+    }
+    if (rx.bypass_due >= 0 && edge >= rx.bypass_due) {
+        rx.sf_bypass = (ctrl >> 1) & 1;
+        rx.bypass_due = -1;
+    }
+
+    tx_late(edge);
+    rx_deadline(edge);
+    core_deadline(edge);
 }
 
 /* ----------------------------------------------------------------------------

@@ -21,9 +21,12 @@ typedef uint32_t svBitVecVal;
 extern "C" {
 #endif
 
-/* Model state */
+/* Model state. sx_m_limit returns a late-superframe limit by name (for
+ * example "SX_RX_FLUSH"), and "SX_HALF" for the configured DEC_ENGINES. */
 void sx_m_init(int iterations);
+void sx_m_init_params(int iterations, int dec_engines);
 void sx_m_reset(void);
+int sx_m_limit(const char *name);
 
 /* Seeded sources and channel. Every generator is a named stream with its own
  * 64-bit seed, so a test draws the same data whatever else it does. */
@@ -43,6 +46,20 @@ int sx_m_tx_pop(svBitVecVal *data);
 void sx_m_rx_push(const svBitVecVal *data, int ctrl, int lof_frames);
 int sx_m_rx_pop(svBitVecVal *data, int *sof);
 
+/* Timed entry points. Call sx_m_edge for every edge from the end of reset
+ * on, before the pushes of that edge, with the CTRL value an access sampled
+ * at that edge would read (writes completing at this edge not included).
+ * The _at pushes and sx_m_core_decide take the edge of the last sx_m_edge.
+ * CTRL is captured at the edges of the interface specification, lateness and
+ * read-out deadlines follow from the edges. The untimed pushes above place
+ * each word one edge after the previous one and take CTRL from the word that
+ * opens a superframe. */
+void sx_m_edge(long long edge, int ctrl);
+void sx_m_tx_push_at(const svBitVecVal *data, int sof);
+void sx_m_rx_push_at(const svBitVecVal *data, int lof_frames);
+void sx_m_core_push_at(const svBitVecVal *data);
+void sx_m_core_decide(int decode);
+
 /* STATUS and sticky ALARM in their register layouts. Both status calls
  * return the same word. */
 int sx_m_rx_status(void);
@@ -50,12 +67,13 @@ int sx_m_tx_status(void);
 int sx_m_alarm(void);
 void sx_m_alarm_clear(int mask);
 
-/* Core only: one aligned superframe of 2,040 words in, decoded words out. */
+/* Core only: one aligned superframe of 2,040 words in, decoded words out.
+ * A decision of zero flushes the superframe. */
 void sx_m_core_push(const svBitVecVal *data);
 void sx_m_core_decode(int decode);
 int sx_m_core_pop(svBitVecVal *data);
 
-/* Counters, indexed by register address offset (0x020 to 0x044) / 4 - 8. */
+/* Counters, indexed by register address offset (0x020 to 0x048) / 4 - 8. */
 long long sx_m_counter(int index);
 void sx_m_counter_clear(int index);
 

@@ -543,7 +543,7 @@ void sx_encode(sx_array_t *array)
 /* ----------------------------------------------------------------------------
  * Iterative decoder
  * ---------------------------------------------------------------------------- */
-void sx_iterate(sx_array_t *array, int iterations, sx_dec_stats_t *stats)
+void sx_iterate(sx_array_t *array, int halves, int scan, sx_dec_stats_t *stats)
 {
     static uint32_t syn[2][SX_ROWS];
     int half, row, k;
@@ -553,7 +553,7 @@ void sx_iterate(sx_array_t *array, int iterations, sx_dec_stats_t *stats)
 
     /* Own rows change only through their own corrections, so decoding rows
      * in order gives the same result as a snapshot at the half start. */
-    for (half = 0; half < 2 * iterations; half++) {
+    for (half = 0; half < halves; half++) {
         int code = half & 1;
 
         for (row = 0; row < SX_ROWS; row++) {
@@ -581,6 +581,8 @@ void sx_iterate(sx_array_t *array, int iterations, sx_dec_stats_t *stats)
     }
 
     /* Final scan */
+    if (!scan)
+        return;
     for (row = 0; row < SX_ROWS; row++) {
         if (syn[SX_CODE_HOR][row])
             stats->uncorr[SX_CODE_HOR]++;

@@ -33,7 +33,8 @@
 #define SX_CNT_SKIPPED   7
 #define SX_CNT_FLUSHED   8
 #define SX_CNT_DECODED   9
-#define SX_CNT_NUM       10
+#define SX_CNT_TX_LATE   10
+#define SX_CNT_NUM       11
 
 /* ALARM bits */
 #define SX_ALM_OOF       0x001
@@ -45,6 +46,19 @@
 #define SX_ALM_DROP      0x040
 #define SX_ALM_SKIP      0x080
 #define SX_ALM_UNCORR    0x100
+#define SX_ALM_TX_LATE   0x200
+
+/* ----------------------------------------------------------------------------
+ * Late-superframe limits, in edges
+ * ---------------------------------------------------------------------------- */
+#define SX_RX_DEADLINE    4736
+#define SX_RX_FLUSH       4734
+#define SX_RX_START_TAIL  160
+#define SX_RX_START_LAT   4
+#define SX_TX_LATE_SPAN   2640
+#define SX_HALF_READS     512
+#define SX_HALF_DRAIN     64
+#define SX_SCAN_CYCLES    48
 
 typedef struct {
     uint8_t bit[SX_ROWS][SX_COLS];
@@ -74,6 +88,6 @@ void sx_array_to_words(const sx_array_t *array, uint32_t words[][SX_WORD_ELEMS])
 int sx_word_has_fec(int word);
 void sx_syndromes(const sx_array_t *array, uint32_t *hor, uint32_t *slp);
 void sx_encode(sx_array_t *array);
-void sx_iterate(sx_array_t *array, int iterations, sx_dec_stats_t *stats);
+void sx_iterate(sx_array_t *array, int halves, int scan, sx_dec_stats_t *stats);
 
 #endif

@@ -83,6 +83,7 @@ module sx_rxc_tb;
   real             ber;
   longint unsigned seed;
   longint unsigned watchdog;
+  int              stop_cycles;
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -115,6 +116,15 @@ module sx_rxc_tb;
   int              reset_request;
   int              reset_left;
 
+  // Line stops, keyed by superframe and word
+  longint          hold_cycles    [longint];
+  longint          hold_ref       [longint];
+  longint          hold_gap       [longint];
+  longint          word_edge      [SX_SF_WORDS];
+  int              stop_left;
+  bit              stop_resume;
+  longint          expect_stop_flushed;
+
   // Word driven for the next edge
   int              side_sf;
   int              side_decision_sf;
@@ -130,6 +140,7 @@ module sx_rxc_tb;
   int              exp_sf         [TB_RING];
   longint          sf_first_index [int];
   bit              sf_decode      [int];
+  int              core_slots     [$];
 
   // Plans and results
   bit      [255:0] plan           [longint];
@@ -162,6 +173,8 @@ module sx_rxc_tb;
       "ones":    return 64'h0000_5358_2006;
       "reset":   return 64'h0000_5358_2007;
       "gaps":    return 64'h0000_5358_2008;
+      "linestop": return 64'h0000_5358_2009;
+      "stoplim": return 64'h0000_5358_200A;
       default:   return 64'h0000_5358_20FF;
     endcase
   endfunction
@@ -175,6 +188,8 @@ module sx_rxc_tb;
     if (!$value$plusargs("CLEAN=%d", clean_superframes)) clean_superframes = 1;
     if (!$value$plusargs("BER=%f", ber)) ber = 1.0e-3;
     if (!$value$plusargs("SEED=%d", seed)) seed = named_seed(test_name);
+    if (!$value$plusargs("STOP=%d", stop_cycles)) stop_cycles = 3000;
+    expect_stop_flushed = -1;
 
     case (test_name)
       "burst", "bank", "miscorr": ber = 0.0;
@@ -185,6 +200,15 @@ module sx_rxc_tb;
       end
       "ones": ones_plan[2] = 1'b1;
       "reset": force_first_word = 1'b1;
+      "linestop": begin
+        hold_cycles[sf_key(3, SX_SF_WORDS - 1)] = stop_cycles;
+        expect_stop_flushed = 1;
+      end
+      "stoplim": begin
+        pattern_name = "full";
+        superframes  = 13;
+        plan_stoplim();
+      end
       default: ;
     endcase
     overload     = test_name == "burst" || test_name == "ones";
@@ -197,11 +221,55 @@ module sx_rxc_tb;
     end
     sf_hold_left = 0;
     pattern_kind = pattern_code(pattern_name);
-    if (!$value$plusargs("WATCHDOG=%d", watchdog))
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) begin
       watchdog = 64'(superframes + 3) * SX_SF_MAX_CYCLES * 2 + 4 * SX_D + 20000;
+      if (test_name == "linestop") watchdog = watchdog + 64'(stop_cycles);
+      if (test_name == "stoplim") watchdog = watchdog + 64'(superframes) * 6000;
+    end
 
     $display("test %s seed 0x%0h pattern %s superframes %0d ber %g", test_name, seed, pattern_name,
              superframes, ber);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line stops
+  // ---------------------------------------------------------------------------
+  function automatic longint sf_key(int sf, int word);
+    return longint'(sf) * TB_SF_KEY + word;
+  endfunction
+
+  // Superframes 3 to 11, in edges from t0: a decision one edge before and at
+  // the flush point, a stop inside, three half-iterations left and a schedule
+  // without its final scan. The bench drives 100 % valid around them.
+  function automatic void plan_stoplim();
+    longint flush;
+    longint deadline;
+    longint tail;
+    longint latency;
+    longint half;
+    longint scan;
+    longint left;
+    flush    = sx_m_limit("SX_RX_FLUSH");
+    deadline = sx_m_limit("SX_RX_DEADLINE");
+    tail     = sx_m_limit("SX_RX_START_TAIL");
+    latency  = sx_m_limit("SX_RX_START_LAT");
+    half     = sx_m_limit("SX_HALF");
+    scan     = sx_m_limit("SX_SCAN_CYCLES");
+
+    hold_ref[sf_key(3, SX_SF_WORDS - 1)] = 0;
+    hold_gap[sf_key(3, SX_SF_WORDS - 1)] = flush - 1;
+    hold_ref[sf_key(5, SX_SF_WORDS - 1)] = 0;
+    hold_gap[sf_key(5, SX_SF_WORDS - 1)] = flush;
+    hold_cycles[sf_key(7, 50)] = 3000;
+
+    left = 3 * half + scan + 20;
+    hold_ref[sf_key(9, 50)] = 0;
+    hold_gap[sf_key(9, 50)] = deadline - tail - left - (SX_SF_WORDS - 1 - 51);
+
+    left = 2 * ITERATIONS * half + scan / 2;
+    hold_ref[sf_key(11, SX_SF_WORDS - 1)] = 0;
+    hold_gap[sf_key(11, SX_SF_WORDS - 1)] = deadline - latency - left;
+    expect_stop_flushed = 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -330,6 +398,7 @@ module sx_rxc_tb;
     enc_queue.delete();
     enc_sof_queue.delete();
     src_sof_queue.delete();
+    core_slots.delete();
     in_index        = 0;
     out_index       = 0;
     last_decoded_sf = -1;
@@ -349,18 +418,19 @@ module sx_rxc_tb;
       tally.check("decision for an open superframe", 1'b0, $sformatf("superframe %0d", ordinal));
       return;
     end
-    sx_m_core_decode(int'(decode));
+    sx_m_core_decide(int'(decode));
     sf_decode[ordinal] = decode;
     if (decode) expect_decoded++;
     else expect_flushed++;
     if (decode) last_decoded_sf = ordinal;
-    for (int word = 0; word < SX_SF_WORDS; word++) begin
-      index = sf_first_index[ordinal] + word;
-      slot  = int'(index % TB_RING);
-      if (sx_m_core_pop(data) == 0) begin
-        tally.check("core model output", 1'b0, $sformatf("superframe %0d word %0d", ordinal, word));
-        data = '0;
-      end
+  endfunction
+
+  // Model words in input order, as soon as the model has them
+  function automatic void take_core_words();
+    bit [255:0] data;
+    int         slot;
+    while (core_slots.size() != 0 && sx_m_core_pop(data) != 0) begin
+      slot              = core_slots.pop_front();
       exp_word[slot]    = data;
       exp_pending[slot] = 1'b0;
     end
@@ -469,6 +539,7 @@ module sx_rxc_tb;
     end
 
     // Input sampled at this edge
+    if (active) sx_m_edge(longint'(cycle), 0);
     valid_ring[ring_slot] = active && aln_rx_valid;
     if (active && aln_rx_valid) begin
       if (aln_rx_sf_end) decide(side_decision_sf, aln_rx_sf_ok);
@@ -480,12 +551,14 @@ module sx_rxc_tb;
       exp_pending[slot] = 1'b0;
       if (side_sf >= 0) begin
         if (aln_rx_sfs) sf_first_index[side_sf] = in_index;
-        sx_m_core_push(aln_rx_data);
+        sx_m_core_push_at(aln_rx_data);
+        core_slots.push_back(slot);
         exp_pending[slot] = 1'b1;
         exp_sof[slot]     = aln_rx_sof;
       end
       in_index++;
     end
+    if (active) take_core_words();
 
     // Output sampled at this edge
     if (rst_n) begin
@@ -512,8 +585,16 @@ module sx_rxc_tb;
     end
     if (!rst_next) drive_open = 1'b0;
 
-    // Next aligned word
-    next_valid = traffic_on && !traffic_done && pattern.next();
+    // Next aligned word, with line stops
+    if (stop_left > 0) begin
+      next_valid = 1'b0;
+      stop_left  = stop_left - 1;
+    end else if (stop_resume) begin
+      next_valid  = traffic_on && !traffic_done;
+      stop_resume = 1'b0;
+    end else begin
+      next_valid = traffic_on && !traffic_done && pattern.next();
+    end
     if (sf_hold_left > 0) begin
       next_valid   = 1'b0;
       sf_hold_left = sf_hold_left - 1;
@@ -561,6 +642,18 @@ module sx_rxc_tb;
           planned_bits += popcount256(plan[key]);
         end
         if (ones_plan.exists(drive_sf) && drive_word >= 1896 && drive_word <= 1903) next_data = '1;
+        word_edge[drive_word] = longint'(cycle) + 1;
+        if (hold_cycles.exists(key)) begin
+          stop_left   = int'(hold_cycles[key]);
+          stop_resume = 1'b1;
+        end
+        if (hold_ref.exists(key)) begin
+          stop_left   = int'(word_edge[hold_ref[key]] + hold_gap[key] - longint'(cycle) - 2);
+          stop_resume = 1'b1;
+          tally.check("stop plan reachable", stop_left >= 0,
+                      $sformatf("superframe %0d word %0d hold %0d", drive_sf, drive_word, stop_left));
+          if (stop_left < 0) stop_left = 0;
+        end
         drive_word = drive_word + 1;
       end
     end
@@ -595,10 +688,8 @@ module sx_rxc_tb;
     // A refused correction leaves the model, which never refuses, so only the
     // superframe counts stay comparable after one.
     comparable = !(overload && count[CNT_DROPPED] != 0);
-    for (int index = 0; index < CNT_COUNT; index++) begin
-      if (index == CNT_DECODED) model_count = expect_decoded;
-      else if (index == CNT_FLUSHED) model_count = expect_flushed;
-      else model_count = sx_m_counter(index);
+    for (int index = 0; index < CNT_RX_COUNT; index++) begin
+      model_count = sx_m_counter(index);
       if (comparable || index >= CNT_FLUSHED)
         tally.check({"counter ", counter_name(index)}, count[index] == model_count,
                     $sformatf("dut %0d model %0d", count[index], model_count));
@@ -623,6 +714,14 @@ module sx_rxc_tb;
     if (test_name == "flush")
       tally.check("flushes seen", expect_flushed == flush_plan.size(),
                   $sformatf("%0d", expect_flushed));
+    if (expect_stop_flushed >= 0)
+      tally.check("stopped superframes flushed", count[CNT_FLUSHED] == expect_stop_flushed &&
+                  sx_m_counter(CNT_FLUSHED) == expect_stop_flushed, $sformatf(
+                  "dut %0d model %0d planned %0d", count[CNT_FLUSHED], sx_m_counter(CNT_FLUSHED),
+                  expect_stop_flushed));
+    if (test_name == "stoplim")
+      tally.check("cut schedules skipped", count[CNT_SKIPPED] != 0,
+                  $sformatf("%0d skipped", count[CNT_SKIPPED]));
 
     noisy      = 0;
     residual   = 0;
@@ -662,7 +761,7 @@ module sx_rxc_tb;
     foreach (count[index]) count[index] = 0;
     last_decoded_sf = -1;
 
-    sx_m_init(ITERATIONS);
+    sx_m_init_params(ITERATIONS, DEC_ENGINES);
     sx_m_src_seed(longint'(seed));
     sx_m_bsc_seed(longint'(seed ^ 64'h5BD1_E995_0000_0002));
     case (test_name)

@@ -11,7 +11,15 @@ package sx_tb_pkg;
   // Reference model
   // ---------------------------------------------------------------------------
   import "DPI-C" function void sx_m_init(input int iterations);
+  import "DPI-C" function void sx_m_init_params(input int iterations, input int dec_engines);
   import "DPI-C" function void sx_m_reset();
+  import "DPI-C" function int sx_m_limit(input string name);
+  import "DPI-C" function void sx_m_edge(input longint at_edge, input int ctrl);
+  import "DPI-C" function void sx_m_tx_push_at(input bit [255:0] data, input int sof);
+  import "DPI-C" function void sx_m_rx_push_at(input bit [255:0] data, input int lof_frames);
+  import "DPI-C" function void sx_m_core_push_at(input bit [255:0] data);
+  import "DPI-C" function void sx_m_core_decide(input int decode);
+  import "DPI-C" function int sx_m_alarm();
   import "DPI-C" function void sx_m_src_seed(input longint seed);
   import "DPI-C" function void sx_m_src_word(output bit [255:0] data, output int sof);
   import "DPI-C" function void sx_m_bsc_seed(input longint seed);
@@ -51,7 +59,9 @@ package sx_tb_pkg;
   localparam int CNT_SKIPPED  = 7;
   localparam int CNT_FLUSHED  = 8;
   localparam int CNT_DECODED  = 9;
-  localparam int CNT_COUNT    = 10;
+  localparam int CNT_TX_LATE  = 10;
+  localparam int CNT_COUNT    = 11;
+  localparam int CNT_RX_COUNT = 10;
 
   localparam bit [11:0] ADDR_ID      = 12'h000;
   localparam bit [11:0] ADDR_CONFIG  = 12'h004;
@@ -65,9 +75,11 @@ package sx_tb_pkg;
   localparam bit [31:0] CTRL_RESET   = 32'h0000_0001;
   localparam bit [31:0] LOF_RESET    = 32'h0000_0A09;
 
-  localparam int ALARM_SLIP   = 3;
-  localparam int ALARM_FLUSH  = 4;
-  localparam int ALARM_DROP   = 6;
+  localparam int ALARM_SLIP    = 3;
+  localparam int ALARM_FLUSH   = 4;
+  localparam int ALARM_DROP    = 6;
+  localparam int ALARM_SKIP    = 7;
+  localparam int ALARM_TX_LATE = 9;
 
   function automatic string counter_name(int index);
     case (index)
@@ -80,7 +92,8 @@ package sx_tb_pkg;
       CNT_DROPPED:  return "CNT_DROPPED";
       CNT_SKIPPED:  return "CNT_SKIPPED";
       CNT_FLUSHED:  return "CNT_FLUSHED";
-      default:      return "CNT_DECODED";
+      CNT_DECODED:  return "CNT_DECODED";
+      default:      return "CNT_TX_LATE";
     endcase
   endfunction
 

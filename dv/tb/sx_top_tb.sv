@@ -77,6 +77,8 @@ module sx_top_tb;
   longint unsigned watchdog;
   real             curve_ber       [$];
   int              curve_span;
+  int              stop_cycles;
+  bit              compare_alarms;
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -101,6 +103,23 @@ module sx_top_tb;
 
   bit        [31:0] ctrl_q;
   bit        [31:0] lof_q;
+
+  // Source pauses and timed writes, keyed by source word index
+  longint          src_issued;
+  longint          src_edge        [TB_RING];
+  int              tx_hold_left;
+  bit              tx_resume;
+  longint          hold_cycles     [longint];
+  longint          hold_ref        [longint];
+  longint          hold_gap        [longint];
+  bit       [31:0] write_at_word   [longint];
+  bit        [1:0] edge_mask       [longint];
+  longint          rx_start_plan   [int];
+  longint          rx_start_seen   [int];
+  longint          planned_writes;
+  longint          edge_writes;
+  longint          expect_tx_late;
+  longint          expect_flushed;
 
   bit              rx_valid_ring   [TB_RING];
   bit              tx_valid_ring   [TB_RING];
@@ -159,6 +178,10 @@ module sx_top_tb;
       "reset":    return 64'h0000_5358_1008;
       "gaps":     return 64'h0000_5358_1009;
       "bercurve": return 64'h0000_5358_100A;
+      "txlate":   return 64'h0000_5358_100B;
+      "linestop": return 64'h0000_5358_100C;
+      "stoplim":  return 64'h0000_5358_100D;
+      "ctrledge": return 64'h0000_5358_100E;
       default:    return 64'h0000_5358_10FF;
     endcase
   endfunction
@@ -175,6 +198,7 @@ module sx_top_tb;
     if (!$value$plusargs("BER=%f", ber)) ber = 0.0;
     if (!$value$plusargs("SEED=%d", seed)) seed = named_seed(test_name);
     if (!$value$plusargs("SPAN=%d", curve_span)) curve_span = 10;
+    if (!$value$plusargs("STOP=%d", stop_cycles)) stop_cycles = 3000;
     track_residual = 1'b1;
     case (test_name)
       "loop": begin
@@ -201,6 +225,35 @@ module sx_top_tb;
         clean_superframes = 2;
         superframes = clean_superframes + curve_span * curve_ber.size();
       end
+      "txlate": begin
+        track_residual = 1'b0;
+        compare_alarms = 1'b1;
+        pattern_name   = "full";
+        superframes    = 14;
+      end
+      "linestop": begin
+        track_residual    = 1'b0;
+        compare_alarms    = 1'b1;
+        superframes       = 6;
+        clean_superframes = 2;
+        ber               = 1.0e-3;
+      end
+      "stoplim": begin
+        track_residual    = 1'b0;
+        compare_alarms    = 1'b1;
+        pattern_name      = "full";
+        superframes       = 14;
+        clean_superframes = 2;
+        ber               = 1.0e-3;
+      end
+      "ctrledge": begin
+        track_residual    = 1'b0;
+        compare_alarms    = 1'b1;
+        pattern_name      = "maxgap";
+        superframes       = 10;
+        clean_superframes = 1;
+        ber               = 1.0e-3;
+      end
       default: ;
     endcase
 
@@ -208,6 +261,7 @@ module sx_top_tb;
     src_words_left = longint'(SX_SF_WORDS) * (superframes + 2) + SX_SF_WORDS / 2;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) begin
       watchdog = 64'(src_words_left) * 14 / 10 + 4 * SX_D + 20000;
+      if (compare_alarms) watchdog = watchdog + 64'(superframes) * 6000 + 64'(stop_cycles);
       if (test_name == "reset") watchdog = watchdog + 2 * SX_D;
     end
 
@@ -318,6 +372,89 @@ module sx_top_tb;
     slip_plan[7]  = 1;
     slip_plan[12] = 2;
     slip_plan[17] = 3;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Source pauses and timed writes
+  // ---------------------------------------------------------------------------
+  // The source ends inside its last superframe, which is therefore late on
+  // transmit and flushed on receive, so it is added to each expected count.
+  //
+  // Source word w of transmit superframe m has index 2,040·m + w. It is sampled
+  // on line_rx D_enc + 1 edges after sys_tx and becomes word w − 1 of receive
+  // superframe m, because the aligner takes the channel offset of 13 bytes.
+  function automatic longint sf_index(int sf, int word);
+    return longint'(sf) * SX_SF_WORDS + word;
+  endfunction
+
+  // Resume with the word after index, sampled gap edges after word ref_index
+  function automatic void plan_resume(longint index, longint ref_index, longint gap);
+    hold_ref[index] = ref_index;
+    hold_gap[index] = gap;
+  endfunction
+
+  function automatic void plan_txlate();
+    longint span;
+    span = sx_m_limit("SX_TX_LATE_SPAN");
+    write_at_word[0] = 32'h3;
+    hold_cycles[sf_index(2, 1000)] = 2000;
+    plan_resume(sf_index(4, 1000), sf_index(4, 119), span - (2039 - 1001));
+    plan_resume(sf_index(6, 1000), sf_index(6, 119), span + 1 - (2039 - 1001));
+    hold_cycles[sf_index(8, 1000)] = SX_SF_MAX_CYCLES - SX_SF_WORDS;
+    write_at_word[sf_index(9, 1000)] = 32'h2;
+    hold_cycles[sf_index(10, 1000)] = 2000;
+    write_at_word[sf_index(10, 500)] = 32'h3;
+    expect_tx_late = 3 + 1;
+  endfunction
+
+  function automatic void plan_linestop();
+    hold_cycles[sf_index(4, 0)] = stop_cycles;
+    expect_flushed = 1 + 1;
+  endfunction
+
+  // Receive superframes 3 to 11, in edges from t0: a decision one edge before
+  // and at the flush point, a stop inside, three half-iterations left and a
+  // schedule without its final scan.
+  function automatic void plan_stoplim();
+    longint flush;
+    longint deadline;
+    longint tail;
+    longint latency;
+    longint half;
+    longint scan;
+    longint left;
+    flush    = sx_m_limit("SX_RX_FLUSH");
+    deadline = sx_m_limit("SX_RX_DEADLINE");
+    tail     = sx_m_limit("SX_RX_START_TAIL");
+    latency  = sx_m_limit("SX_RX_START_LAT");
+    half     = sx_m_limit("SX_HALF");
+    scan     = sx_m_limit("SX_SCAN_CYCLES");
+
+    plan_resume(sf_index(4, 0), sf_index(3, 1), flush - 1);
+    plan_resume(sf_index(6, 0), sf_index(5, 1), flush);
+    hold_cycles[sf_index(7, 51)] = 3000;
+
+    left = 3 * half + scan + 20;
+    plan_resume(sf_index(9, 51), sf_index(9, 1), deadline - tail - left - (SX_SF_WORDS - 52));
+
+    left = 2 * ITERATIONS * half + scan / 2;
+    plan_resume(sf_index(12, 0), sf_index(11, 1), deadline - latency - left);
+    expect_flushed = 2 + 1;
+  endfunction
+
+  // CTRL writes completing one edge before, at and after the capture edges,
+  // from the first source word at the maximal gapping pattern
+  function automatic void plan_ctrledge(longint first_edge);
+    longint tx_start;
+    longint rx_start;
+    for (int sf = 2; sf < superframes; sf++) begin
+      tx_start = first_edge + longint'(SX_SF_MAX_CYCLES) * sf;
+      rx_start = tx_start + 1 + SX_D_ENC + 1;
+      edge_mask[tx_start + 1 + (sf % 3) - 1]       = 2'b01;
+      edge_mask[rx_start + 3 + ((sf + 1) % 3) - 1] = 2'b10;
+      rx_start_plan[sf] = rx_start;
+      planned_writes += 2;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -435,6 +572,9 @@ module sx_top_tb;
       if (!match) sf_mismatch[sf] = (sf_mismatch.exists(sf) ? sf_mismatch[sf] : 0) + 1;
     end
 
+    if (out_index >= 1 && sf >= 0 && sf_word == 0 && !rx_start_seen.exists(sf))
+      rx_start_seen[sf] = longint'(cycle) - SX_D;
+
     // Residual errors against the transmitted word
     if (track_residual && out_index >= 1) begin
       if (sf >= 0) begin
@@ -493,12 +633,13 @@ module sx_top_tb;
     // Inputs sampled at this edge
     rx_valid_ring[ring_slot] = active && line_rx_valid;
     tx_valid_ring[ring_slot] = active && sys_tx_valid;
+    if (active) sx_m_edge(longint'(cycle), int'(ctrl_q));
     if (active && line_rx_valid) begin
-      sx_m_rx_push(line_rx_data, int'(ctrl_q), int'(lof_q));
+      sx_m_rx_push_at(line_rx_data, int'(lof_q));
       rx_index++;
     end
     if (active && sys_tx_valid) begin
-      sx_m_tx_push(sys_tx_data, int'(sys_tx_sof), int'(ctrl_q));
+      sx_m_tx_push_at(sys_tx_data, int'(sys_tx_sof));
       if (sys_tx_sof && first_sof < 0) first_sof = src_index;
       src_index++;
     end
@@ -550,12 +691,42 @@ module sx_top_tb;
       end
     end
 
-    // Next transmit word
-    next_tx_valid = traffic_on && src_words_left > 0 && pattern.next();
+    // Writes due at a set edge
+    if (edge_mask.exists(longint'(cycle) + 2)) begin
+      apb.write(ADDR_CTRL, ctrl_q ^ 32'(edge_mask[longint'(cycle) + 2]));
+      edge_writes++;
+    end
+
+    // Next transmit word, with pauses
+    if (tx_hold_left > 0) begin
+      next_tx_valid = 1'b0;
+      tx_hold_left--;
+    end else if (tx_resume) begin
+      next_tx_valid = traffic_on && src_words_left > 0;
+      tx_resume     = 1'b0;
+    end else begin
+      next_tx_valid = traffic_on && src_words_left > 0 && pattern.next();
+    end
     if (force_first_word && rst_n && sync == 2'b01) next_tx_valid = 1'b1;
     next_tx_data = '0;
     next_tx_sof  = 0;
     if (next_tx_valid) begin
+      src_edge[int'(src_issued % TB_RING)] = longint'(cycle) + 1;
+      if (test_name == "ctrledge" && src_issued == 0) plan_ctrledge(longint'(cycle) + 1);
+      if (write_at_word.exists(src_issued)) apb.write(ADDR_CTRL, write_at_word[src_issued]);
+      if (hold_cycles.exists(src_issued)) begin
+        tx_hold_left = int'(hold_cycles[src_issued]);
+        tx_resume    = 1'b1;
+      end
+      if (hold_ref.exists(src_issued)) begin
+        tx_hold_left = int'(src_edge[int'(hold_ref[src_issued] % TB_RING)] + hold_gap[src_issued] -
+                            longint'(cycle) - 2);
+        tx_resume    = 1'b1;
+        tally.check("pause plan reachable", tx_hold_left >= 0,
+                    $sformatf("word %0d hold %0d", src_issued, tx_hold_left));
+        if (tx_hold_left < 0) tx_hold_left = 0;
+      end
+      src_issued++;
       sx_m_src_word(next_tx_data, next_tx_sof);
       src_words_left--;
       if (next_tx_sof != 0) begin
@@ -661,7 +832,11 @@ module sx_top_tb;
     status = sx_m_rx_status();
     tally.check("STATUS receive bits", apb.rdata["status"][2:0] == 3'(status),
                 $sformatf("dut 0x%h model 0x%h", apb.rdata["status"], status));
-    $display("STATUS 0x%h ALARM 0x%h", apb.rdata["status"], apb.rdata["alarm"]);
+    $display("STATUS 0x%h ALARM 0x%h model ALARM 0x%h", apb.rdata["status"], apb.rdata["alarm"],
+             sx_m_alarm());
+    if (compare_alarms)
+      tally.check("ALARM against the model", apb.rdata["alarm"] == 32'(sx_m_alarm()),
+                  $sformatf("dut 0x%h model 0x%h", apb.rdata["alarm"], sx_m_alarm()));
 
     // Test specific
     case (test_name)
@@ -686,6 +861,33 @@ module sx_top_tb;
       "toggle": begin
         tally.check("CTRL toggled every superframe", ctrl_writes + 3 >= superframes,
                     $sformatf("%0d writes", ctrl_writes));
+      end
+      "txlate": begin
+        tally.check("late superframes counted", dut_count[CNT_TX_LATE] == expect_tx_late &&
+                    sx_m_counter(CNT_TX_LATE) == expect_tx_late,
+                    $sformatf("dut %0d model %0d planned %0d", dut_count[CNT_TX_LATE],
+                              sx_m_counter(CNT_TX_LATE), expect_tx_late));
+        tally.check("TX_LATE alarm", apb.rdata["alarm"][ALARM_TX_LATE], "");
+      end
+      "linestop", "stoplim": begin
+        tally.check("stopped superframes flushed", dut_count[CNT_FLUSHED] == expect_flushed &&
+                    sx_m_counter(CNT_FLUSHED) == expect_flushed,
+                    $sformatf("dut %0d model %0d planned %0d", dut_count[CNT_FLUSHED],
+                              sx_m_counter(CNT_FLUSHED), expect_flushed));
+        tally.check("FLUSH alarm", apb.rdata["alarm"][ALARM_FLUSH], "");
+        if (test_name == "stoplim")
+          tally.check("cut schedules skipped", dut_count[CNT_SKIPPED] != 0 &&
+                      apb.rdata["alarm"][ALARM_SKIP], $sformatf("%0d skipped",
+                                                                dut_count[CNT_SKIPPED]));
+      end
+      "ctrledge": begin
+        tally.check("writes at capture edges", edge_writes == planned_writes && planned_writes >= 12,
+                    $sformatf("%0d of %0d", edge_writes, planned_writes));
+        foreach (rx_start_plan[sf])
+          tally.check("receive superframe start as planned", rx_start_seen.exists(sf) &&
+                      rx_start_seen[sf] == rx_start_plan[sf], $sformatf(
+                      "superframe %0d planned %0d seen %0d", sf, rx_start_plan[sf],
+                      rx_start_seen.exists(sf) ? rx_start_seen[sf] : -1));
       end
       "bank", "miscorr": begin
         tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
@@ -806,7 +1008,7 @@ module sx_top_tb;
     pattern = new(pattern_kind);
     rng     = new(seed);
 
-    sx_m_init(ITERATIONS);
+    sx_m_init_params(ITERATIONS, DEC_ENGINES);
     sx_m_src_seed(longint'(seed));
     sx_m_bsc_seed(longint'(seed ^ 64'h5BD1_E995_0000_0001));
     case (test_name)
@@ -814,6 +1016,9 @@ module sx_top_tb;
       "burst":   plan_burst();
       "miscorr": plan_miscorr();
       "slip":    plan_slips();
+      "txlate":  plan_txlate();
+      "linestop": plan_linestop();
+      "stoplim": plan_stoplim();
       default:   ;
     endcase
 

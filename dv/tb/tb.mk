@@ -87,6 +87,58 @@ $(addprefix tb-top-gaps-,$(TB_GAPS)): tb-top-gaps-%: $(TB_TOP)
 tb-top-target4: $(call tb_top_bin,$(ITERATIONS),8)
 	$(call tb_run,$@,$(call tb_top_bin,$(ITERATIONS),8),+TEST=loop)
 
+TB_STOPS := 3000 17000 40000
+
+.PHONY: tb-top-txlate tb-top-linestop-limits tb-top-ctrledge $(addprefix tb-top-linestop-,$(TB_STOPS))
+tb-top-txlate: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=txlate)
+
+$(addprefix tb-top-linestop-,$(TB_STOPS)): tb-top-linestop-%: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=linestop +STOP=$* +PATTERN=nominal)
+
+tb-top-linestop-limits: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=stoplim)
+
+tb-top-ctrledge: $(TB_TOP)
+	$(call tb_run,$@,$(TB_TOP),+TEST=ctrledge)
+
+# -----------------------------------------------------------------------------
+# Parameter corners
+# -----------------------------------------------------------------------------
+# Each corner needs its own build. The illegal pair must stop elaboration with
+# the check's message, so any other outcome fails the target.
+TB_CORNERS       := 2_2 2_8 4_4 6_6 6_8
+TB_ILLEGAL       := 6_2
+TB_ILLEGAL_MSG   := sx_itr_illegal_parameter_pair
+
+.PHONY: $(addprefix tb-top-params-,$(TB_CORNERS)) tb-top-params-illegal tb-params
+
+tb_corner_bin = $(call tb_top_bin,$(word 1,$(subst _, ,$(1))),$(word 2,$(subst _, ,$(1))))
+
+define tb_corner_rule
+tb-top-params-$(1): $(call tb_corner_bin,$(1))
+	$$(call tb_run,$$@,$(call tb_corner_bin,$(1)),+TEST=loop)
+endef
+$(foreach corner,$(TB_CORNERS),$(eval $(call tb_corner_rule,$(corner))))
+
+tb-top-params-illegal:
+	@mkdir -p $(TB_BUILD)/logs
+	@log=$(TB_BUILD)/logs/$@.log; \
+	  if $(TB_VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style --timing \
+	       -I$(TB_ROOT)/rtl/include -I$(TB_ROOT)/rtl/tables --top-module sx_top_tb \
+	       -GITERATIONS=$(word 1,$(subst _, ,$(TB_ILLEGAL))) \
+	       -GDEC_ENGINES=$(word 2,$(subst _, ,$(TB_ILLEGAL))) $(TB_TOP_SRC) > $$log 2>&1; then \
+	    echo "$@: FAIL, ($(TB_ILLEGAL)) elaborated"; exit 1; \
+	  elif grep -q "$(TB_ILLEGAL_MSG)" $$log; then \
+	    echo "$@: ($(TB_ILLEGAL)) rejected by $(TB_ILLEGAL_MSG)"; \
+	  else \
+	    tail -n 20 $$log; echo "$@: FAIL, elaboration stopped without $(TB_ILLEGAL_MSG)"; exit 1; \
+	  fi
+
+tb-params:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory \
+	  $(addprefix tb-top-params-,$(TB_CORNERS)) tb-top-params-illegal
+
 # Outside CI
 .PHONY: tb-top-target3 tb-top-bercurve
 tb-top-target3: $(TB_TOP)
@@ -107,6 +159,13 @@ $(addprefix tb-rxc-,$(TB_RXC_TESTS)): tb-rxc-%: $(TB_RXC)
 
 $(addprefix tb-rxc-gaps-,$(TB_GAPS)): tb-rxc-gaps-%: $(TB_RXC)
 	$(call tb_run,$@,$(TB_RXC),+TEST=gaps +PATTERN=$*)
+
+.PHONY: tb-rxc-linestop-limits $(addprefix tb-rxc-linestop-,$(TB_STOPS))
+$(addprefix tb-rxc-linestop-,$(TB_STOPS)): tb-rxc-linestop-%: $(TB_RXC)
+	$(call tb_run,$@,$(TB_RXC),+TEST=linestop +STOP=$*)
+
+tb-rxc-linestop-limits: $(TB_RXC)
+	$(call tb_run,$@,$(TB_RXC),+TEST=stoplim)
 
 # -----------------------------------------------------------------------------
 # Suites
