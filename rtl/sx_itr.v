@@ -8,6 +8,8 @@ module sx_itr #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        aln_rx_valid,
+    input  wire                        aln_rx_sfs,
     input  wire                        ilv_sf_start,
     input  wire                        ilv_sf_set,
     input  wire [                 5:0] dat_sf_base,
@@ -120,6 +122,8 @@ module sx_itr #(
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
+      .aln_rx_valid    (aln_rx_valid),
+      .aln_rx_sfs      (aln_rx_sfs),
       .ilv_sf_start    (ilv_sf_start),
       .ilv_sf_set      (ilv_sf_set),
       .dat_sf_base     (dat_sf_base),

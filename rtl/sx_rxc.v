@@ -141,6 +141,8 @@ module sx_rxc #(
   ) u_itr (
       .clk           (clk),
       .rst_n         (rst_n),
+      .aln_rx_valid  (aln_rx_valid),
+      .aln_rx_sfs    (aln_rx_sfs),
       .ilv_sf_start  (ilv_sf_start),
       .ilv_sf_set    (ilv_sf_set),
       .dat_sf_base   (dat_sf_base),

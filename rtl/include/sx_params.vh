@@ -35,7 +35,12 @@ localparam SX_BDC_LAT        = 12;
 localparam SX_HALF_DRAIN     = 64;
 localparam SX_SCAN_CYCLES    = 48;
 localparam SX_READ_MARGIN    = 64;
-localparam SX_ITR_DEADLINE   = SX_DAT_DELAY - SX_READ_MARGIN;
+
+// Receive read-out deadlines, in edges from t0 or t2039 at line_rx
+localparam SX_RX_DEADLINE    = SX_D - SX_READ_MARGIN;
+localparam SX_RX_START_TAIL  = SX_SYN_TAIL;
+localparam SX_RX_START_LAT   = SX_ALN_RX_LAT + 2;
+localparam SX_RX_FLUSH       = SX_RX_DEADLINE - SX_RX_START_LAT;
 
 // Correction queues
 localparam SX_XQ_DEPTH       = 16;

@@ -205,3 +205,30 @@ def run_schedule(errors, iterations, halves=None):
                 flips.append((word, bit, code))
     scan = (sum(1 for s in syn[HOR] if s), sum(1 for s in syn[SLP] if s))
     return syn, flips, scan, residual
+
+
+# -----------------------------------------------------------------------------
+# Read-out deadline rule, in edges at line_rx
+# -----------------------------------------------------------------------------
+
+RX_DEADLINE = 4736
+RX_FLUSH = 4732
+RX_START_TAIL = 160
+RX_START_LAT = 4
+HALF_DRAIN = 64
+SCAN_CYCLES = 48
+
+
+def half_cycles(engines):
+    return -(-ROWS // engines) + HALF_DRAIN
+
+
+def port_schedule(t0, t2039, t_end, iterations, engines):
+    """None when the superframe is flushed, otherwise (halves run, scan run)."""
+    if t_end >= t0 + RX_FLUSH:
+        return None
+    t_start = max(t2039 + RX_START_TAIL, t_end + RX_START_LAT)
+    left = max(0, t0 + RX_DEADLINE - t_start)
+    half = half_cycles(engines)
+    halves = min(2 * iterations, left // half)
+    return halves, left - halves * half >= SCAN_CYCLES

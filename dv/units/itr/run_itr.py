@@ -18,12 +18,10 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 SF_WORDS = 2040
-SYN_TAIL = 160
+SYN_LAG = 97
 SF_PITCH = 2100
 FIRST_START = 100
-ITR_DEADLINE = 4800 - 2 - 64
-HALF_DRAIN = 64
-SCAN_CYCLES = 48
+ALN_LAT = 2
 
 # -----------------------------------------------------------------------------
 # Build
@@ -47,6 +45,7 @@ def build(iterations, engines, build_root):
            "--top-module", "tb_sx_itr", "--Mdir", os.path.join(out, "obj"),
            "-o", "sim", *rtl, bdc,
            os.path.join(ROOT, "dv", "checkers", "sx_itr_chk.sv"),
+           os.path.join(ROOT, "dv", "checkers", "sx_itr_deadline_chk.sv"),
            os.path.join(HERE, "tb_sx_itr.sv")]
     os.makedirs(os.path.join(out, "obj"), exist_ok=True)
     res = subprocess.run(cmd, capture_output=True, text=True)
@@ -76,16 +75,31 @@ def build_map(build_root):
 
 
 class Superframe:
-    def __init__(self, errors, set_id, base, start, ok=1, bypass=0, done=None, load="nominal"):
+    """Cycles are those at which sx_itr samples: ilv_sf_start at start, word
+    2039 at last and the decision at end."""
+
+    def __init__(self, errors, set_id, base, start, ok=1, bypass=0, last=None, end=None,
+                 load="nominal"):
         self.errors = errors
         self.load = load
         self.set_id = set_id
         self.base = base
         self.start = start
-        self.end = start + SF_WORDS
-        self.done = done if done is not None else self.end + SYN_TAIL
+        self.last = last if last is not None else start + SF_WORDS - 2
+        self.end = end if end is not None else start + SF_WORDS
+        self.done = self.last + SYN_LAG
         self.ok = ok
         self.bypass = bypass
+
+    def port_schedule(self, iterations, engines):
+        # aln_rx is sampled SX_ALN_RX_LAT edges after line_rx, ilv_sf_start one later
+        t0 = self.start - ALN_LAT - 1
+        return ref.port_schedule(t0, self.last - ALN_LAT, self.end - ALN_LAT, iterations,
+                                 engines)
+
+    def flush_cycle(self):
+        t0 = self.start - ALN_LAT - 1
+        return min(self.end, t0 + ref.RX_FLUSH + ALN_LAT) + 1
 
 
 def same_bank_errors(rows, bank, queues):
@@ -119,7 +133,7 @@ def burst_errors(rows):
 
 def scenario(name, iterations, engines):
     rng = np.random.default_rng({"ber": 11, "flush": 12, "bank": 13, "burst": 14,
-                                 "late": 15, "wide": 16, "heavy": 17}[name])
+                                 "late": 15, "wide": 16, "heavy": 17, "linestop": 18}[name])
     sfs = []
     if name in ("ber", "wide"):
         count = 4 if name == "ber" else 2
@@ -148,15 +162,32 @@ def scenario(name, iterations, engines):
         # Leaves uncorrectable rows for the final scan
         sfs.append(Superframe(ref.random_errors(rng, 6e-3), 0, 0, FIRST_START, load="heavy"))
     elif name == "late":
-        read = -(-512 // engines)
-        half = read + HALF_DRAIN
-        deadline = FIRST_START - 1 + ITR_DEADLINE
-        done = deadline - int((2 * iterations - 2.5) * half)
-        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 0, FIRST_START, done=done))
-        start = FIRST_START + SF_PITCH
+        # Decisions held back so that some half-iterations, then all, are skipped
+        half = ref.half_cycles(engines)
+        left = (2 * iterations - 3) * half + 100
+        start = FIRST_START
+        end = start - ALN_LAT - 1 + ref.RX_DEADLINE - left - ref.RX_START_LAT + ALN_LAT
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 0, start, end=end))
+        start = end + 1
+        end = start - ALN_LAT - 1 + ref.RX_DEADLINE - 30 - ref.RX_START_LAT + ALN_LAT
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 16, start, end=end))
+    elif name == "linestop":
+        # Decision at the flush point, one cycle before it, after a stop longer
+        # than 2^14 cycles, then a late last word and a normal superframe
+        flush = ref.RX_FLUSH - 1
+        start = FIRST_START
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 0, start, end=start + flush))
+        start = sfs[-1].end + 1
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 16, start,
-                              done=start - 1 + ITR_DEADLINE - 40))
-    end = max(sf.done for sf in sfs) + 2 * iterations * (-(-512 // engines) + HALF_DRAIN) + 400
+                              end=start + flush - 1))
+        start = sfs[-1].end + 1
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 32, start, end=start + 20000))
+        start = sfs[-1].end + 1
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 0, start, last=start + 4600,
+                              end=start + 4601))
+        start = sfs[-1].end + 1
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 16, start))
+    end = max(max(sf.done, sf.end) for sf in sfs) + 2 * iterations * ref.half_cycles(engines) + 400
     return sfs, end
 
 
@@ -165,8 +196,8 @@ def write_case(case_dir, sfs, end):
     with open(os.path.join(case_dir, "events.txt"), "w") as f:
         f.write(f"{len(sfs)} {end}\n")
         for sf in sfs:
-            f.write(f"{sf.set_id} {sf.base} {sf.bypass} {sf.ok} {sf.start} {sf.end} "
-                    f"{sf.done}\n")
+            f.write(f"{sf.set_id} {sf.base} {sf.bypass} {sf.ok} {sf.start} {sf.last} "
+                    f"{sf.end} {sf.done}\n")
     for k, sf in enumerate(sfs):
         hor, slp = ref.syndromes(sf.errors)
         with open(os.path.join(case_dir, f"syn_{k}.hex"), "w") as f:
@@ -200,7 +231,7 @@ class Tally:
             print(f"FAIL {label} {detail}")
 
 
-def check_case(tally, tag, name, iterations, sfs, out):
+def check_case(tally, tag, name, iterations, engines, sfs, out):
     errs = out.get("ERR", [])
     tally.check(f"{tag} protocol", not errs, " ".join(" ".join(e) for e in errs[:5]))
     stat = out.get("STAT", [])
@@ -221,17 +252,21 @@ def check_case(tally, tag, name, iterations, sfs, out):
     for k, n in out.get("DROP", []):
         drops[int(k)] += int(n)
     skips = collections.Counter(int(k[0]) for k in out.get("SKIP", []))
-    flushes = len(out.get("FLUSH", []))
+    flushes = sorted(int(c[0]) for c in out.get("FLUSH", []))
 
-    expect_flush = sum(1 for sf in sfs if not sf.ok)
-    tally.check(f"{tag} flushed count", flushes == expect_flush, f"{flushes}")
+    plans = [sf.port_schedule(iterations, engines) for sf in sfs]
+    expect_flush = sorted(sf.flush_cycle() for sf, plan in zip(sfs, plans)
+                          if not sf.ok or plan is None)
+    tally.check(f"{tag} flushes and their cycles", flushes == expect_flush,
+                f"{flushes} expected {expect_flush}")
 
     for k, sf in enumerate(sfs):
         label = f"{tag} sf{k}"
-        decoded = sf.ok and not sf.bypass
+        decoded = sf.ok and not sf.bypass and plans[k] is not None
         if not decoded:
-            tally.check(f"{label} not decoded", decs[k] == 0 and not flips[k])
+            tally.check(f"{label} not decoded", decs[k] == 0 and not flips[k] and not skips[k])
             continue
+        halves, scan_runs = plans[k]
         tally.check(f"{label} decoded once", decs[k] == 1, f"{decs[k]}")
         got_syn = [syns[k].get(i, -1) for i in range(1024)]
 
@@ -246,30 +281,27 @@ def check_case(tally, tag, name, iterations, sfs, out):
             nonzero = (sum(1 for v in got_syn[:512] if v), sum(1 for v in got_syn[512:] if v))
             tally.check(f"{label} scan counts stored words", scans[k] == nonzero,
                         f"{scans[k]} {nonzero}")
+        expect_skips = 2 * iterations - halves + (0 if scan_runs else 1)
+        tally.check(f"{label} skipped steps", skips[k] == expect_skips,
+                    f"{skips[k]} expected {expect_skips}")
         if sf.load == "burst" or (sf.load == "heavy" and drops[k]):
             if sf.load == "burst":
                 tally.check(f"{label} refusals counted", drops[k] > 0, f"{drops[k]}")
             print(f"  {label}: {sum(flips[k].values())} flips, {drops[k]} refused, "
                   f"scan {scans.get(k)}")
             continue
-        halves = 2 * iterations - skips[k]
         syn, exp_flips, scan, _ = ref.run_schedule(sf.errors, iterations, halves)
         tally.check(f"{label} no refusal", drops[k] == 0, f"{drops[k]}")
         tally.check(f"{label} final syndromes", got_syn == syn[0] + syn[1],
                     f"{sum(1 for a, b in zip(got_syn, syn[0] + syn[1]) if a != b)} differ")
         tally.check(f"{label} applied flips", flips[k] == collections.Counter(exp_flips),
                     f"got {sum(flips[k].values())} expected {len(exp_flips)}")
-        if name == "late":
-            print(f"  {label}: {skips[k]} halves skipped, scan {scans.get(k)}")
-            if k == 0:
-                tally.check(f"{label} skipped halves", skips[k] == 3, f"{skips[k]}")
-                tally.check(f"{label} scan", scans.get(k) == scan, f"{scans.get(k)} {scan}")
-            else:
-                tally.check(f"{label} all skipped", skips[k] == 2 * iterations and k not in scans)
-        else:
-            tally.check(f"{label} no skip", skips[k] == 0, f"{skips[k]}")
+        if scan_runs:
             tally.check(f"{label} scan", scans.get(k) == scan, f"{scans.get(k)} {scan}")
-            print(f"  {label}: {len(sf.errors)} errors, {len(exp_flips)} flips, scan {scan}")
+        else:
+            tally.check(f"{label} scan skipped", k not in scans, f"{scans.get(k)}")
+        print(f"  {label}: {len(sf.errors)} errors, {len(exp_flips)} flips, {halves} halves, "
+              f"scan {scans.get(k)}")
 
 
 # -----------------------------------------------------------------------------
@@ -277,7 +309,7 @@ def check_case(tally, tag, name, iterations, sfs, out):
 # -----------------------------------------------------------------------------
 
 SCENARIOS = {
-    (4, 4): ["ber", "flush", "bank", "burst", "late", "heavy"],
+    (4, 4): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop"],
     (6, 8): ["wide", "bank", "burst"],
     (3, 3): ["wide"],
 }
@@ -302,7 +334,7 @@ def run_pair(pair, names, build_root):
         ok = res.returncode == 0 and os.path.exists(os.path.join(case_dir, "out.txt"))
         tally.check(f"{tag} run", ok, res.stdout[-2000:] + res.stderr[-2000:])
         if ok:
-            check_case(tally, tag, name, iterations, sfs, read_out(case_dir))
+            check_case(tally, tag, name, iterations, engines, sfs, read_out(case_dir))
     return tally
 
 

@@ -24,6 +24,8 @@ module tb_sx_itr #(
 
   always #1 clk = ~clk;
 
+  logic             aln_rx_valid;
+  logic             aln_rx_sfs;
   logic             ilv_sf_start;
   logic             ilv_sf_set;
   logic [      5:0] dat_sf_base;
@@ -62,6 +64,8 @@ module tb_sx_itr #(
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .aln_rx_valid  (aln_rx_valid),
+      .aln_rx_sfs    (aln_rx_sfs),
       .ilv_sf_start  (ilv_sf_start),
       .ilv_sf_set    (ilv_sf_set),
       .dat_sf_base   (dat_sf_base),
@@ -108,6 +112,7 @@ module tb_sx_itr #(
   int           ev_bypass  [MAX_SF];
   int           ev_ok      [MAX_SF];
   int           ev_start   [MAX_SF];
+  int           ev_last    [MAX_SF];
   int           ev_end     [MAX_SF];
   int           ev_done    [MAX_SF];
   int           owner      [     2];
@@ -132,16 +137,17 @@ module tb_sx_itr #(
     for (int k = 0; k < n_sf; k++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d\n",
           ev_set[k],
           ev_base[k],
           ev_bypass[k],
           ev_ok[k],
           ev_start[k],
+          ev_last[k],
           ev_end[k],
           ev_done[k]
       );
-      if (code != 7) $fatal(1, "bad events line %0d", k);
+      if (code != 8) $fatal(1, "bad events line %0d", k);
     end
     $fclose(fd);
     out_fd   = $fopen({case_dir, "/out.txt"}, "w");
@@ -158,12 +164,22 @@ module tb_sx_itr #(
   // Superframe events
   // ===========================================================================
 
+  // Words 0 to 2038 follow the aligned superframe start back to back, word
+  // 2039 comes at its own cycle and the decision with the next valid word.
+  // Every event is sampled by the design in the cycle named in the file.
   always @(posedge clk) begin
     cyc           <= cyc + 1;
+    aln_rx_valid  <= 1'b0;
+    aln_rx_sfs    <= 1'b0;
     ilv_sf_start  <= 1'b0;
     aln_rx_sf_end <= 1'b0;
     syn_done      <= 1'b0;
     for (int k = 0; k < n_sf; k++) begin
+      if ((cyc + 1 >= ev_start[k] - 1 && cyc + 1 <= ev_start[k] + SX_SF_WORDS - 3) ||
+          ev_last[k] == cyc + 1 || ev_end[k] == cyc + 1) begin
+        aln_rx_valid <= 1'b1;
+      end
+      if (ev_start[k] - 1 == cyc + 1) aln_rx_sfs <= 1'b1;
       if (ev_start[k] == cyc + 1) begin
         ilv_sf_start  <= 1'b1;
         ilv_sf_set    <= ev_set[k][0];
@@ -192,6 +208,8 @@ module tb_sx_itr #(
   end
 
   initial begin
+    aln_rx_valid  = 1'b0;
+    aln_rx_sfs    = 1'b0;
     ilv_sf_start  = 1'b0;
     ilv_sf_set    = 1'b0;
     dat_sf_base   = 6'd0;
