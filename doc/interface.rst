@@ -93,11 +93,13 @@ exact at the ports, so a test can place an input on either side of it.
 Constant          Value  Meaning
 ================  =====  ===================================================
 SX_RX_DEADLINE    4,736  edges from t0 to the read-out deadline (D less the
-                         read-out margin of 64 and the aligner latency)
-SX_RX_FLUSH       4,734  edges from t0 at or after which a decision flushes
-                         its superframe (SX_RX_DEADLINE less SX_ALN_RX_LAT)
+                         read-out margin of 64)
+SX_RX_FLUSH       4,732  edges from t0 at or after which tE flushes its
+                         superframe (SX_RX_DEADLINE less SX_RX_START_LAT)
 SX_RX_START_TAIL  160    edges from t2039 to the earliest schedule start
+                         (the syndrome tail)
 SX_RX_START_LAT   4      edges from tE to the earliest schedule start
+                         (aligner latency and two start stages)
 SX_TX_LATE_SPAN   2,640  largest t2039 − t119 of a transmit superframe that
                          is not late (D_enc less the framer latency, the
                          encoder tail of 160, the solve of 519 and the
@@ -198,10 +200,11 @@ superframe pass at D uncorrected with sys_rx_sof low.
 Every decoded superframe runs the schedule of the code definition. A
 correction that would not complete before its half-iteration deadline, or
 that finds its queue full, is refused and counted in CNT_DROPPED. It then
-touches neither the data nor the syndromes. A half-iteration that cannot
-end before the read-out deadline of its superframe is skipped and counted
-in CNT_SKIPPED. With RX_BYPASS captured at a superframe start, that
-superframe is not decoded and passes uncorrected.
+touches neither the data nor the syndromes. Half-iterations and a final
+scan that would not end before the read-out deadline of their superframe
+are skipped and counted in CNT_SKIPPED, as section 5.4 states. With
+RX_BYPASS captured at a superframe start, that superframe is not decoded
+and passes uncorrected.
 
 5.4 Late superframes
 --------------------
@@ -219,10 +222,12 @@ it says.
 
 A superframe decided ok and not bypassed starts its schedule at the edge
 tS = max(t2039 + SX_RX_START_TAIL, tE + SX_RX_START_LAT), whatever the
-valid pattern of its words, and has L = t0 + SX_RX_DEADLINE − tS cycles.
-Its first n = min(2·ITERATIONS, ⌊L / SX_HALF⌋) half-iterations run and
-the others are skipped. The final scan runs when L − n·SX_HALF ≥
-SX_SCAN_CYCLES and is skipped otherwise. Every skipped half-iteration and
+valid pattern of its words, and has L = max(0, t0 + SX_RX_DEADLINE − tS)
+cycles, so L is zero when tS is at or after the deadline (a line stop
+before the last word can cause this without a flush). Its first n =
+min(2·ITERATIONS, ⌊L / SX_HALF⌋) half-iterations run and the others are
+skipped. The final scan runs when L − n·SX_HALF ≥ SX_SCAN_CYCLES and is
+skipped otherwise. Every skipped half-iteration and
 a skipped scan count one each in CNT_SKIPPED, and the rows of a skipped
 scan are not counted in CNT_H_UNCORR or CNT_S_UNCORR. The superframe is
 counted in CNT_DECODED, because its schedule started.

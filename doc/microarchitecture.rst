@@ -162,24 +162,20 @@ Slots 0 to cnt−1 are valid, in increasing column order.
 7 sx_itr
 ========
 
-sx_itr runs the schedule on the set whose superframe completed with
-aln_rx_sf_ok, starting when syn_done pulses. Every half-iteration lasts
-SX_HALF cycles (⌈512/DEC_ENGINES⌉ read cycles plus SX_HALF_DRAIN), and the
-final scan SX_SCAN_CYCLES. Every correction is mapped to its data address
-(word of the superframe and bit) and to its crossing row. Admission is the
-only drop point.
+sx_itr runs the schedule on the set whose superframe was decided ok and not
+bypassed. Every half-iteration lasts SX_HALF cycles (⌈512/DEC_ENGINES⌉ read
+cycles plus SX_HALF_DRAIN), and the final scan SX_SCAN_CYCLES. Every
+correction is mapped to its data address (word of the superframe and bit)
+and to its crossing row. Admission is the only drop point.
 
 Outputs to sx_dat are up to 3·DEC_ENGINES flips a cycle, each (valid,
 superframe base pair, word 0 to 2039, bit 0 to 255, code). sx_dat returns
 its per-macro queue occupancy a cycle late.
 
-A set becomes ready when its syndromes are final and its superframe was
-decided ok, in either order, because a gap after the last word can hold the
-decision back beyond syn_done. A set is final only when every superframe
-opened on it has delivered its syn_done, since a flushed superframe can
-still be accumulating when the next one opens on the same set. RX_BYPASS is
-captured at ilv_sf_start and the base pair one cycle later, when sx_dat
-reports it.
+A set is final only when every superframe opened on it has delivered its
+syn_done, since a flushed superframe can still be accumulating when the next
+one opens on the same set. RX_BYPASS is captured at ilv_sf_start and the
+base pair one cycle later, when sx_dat reports it.
 
 Reads alternate between rows 0 to 255 and rows 256 to 511, DEC_ENGINES
 consecutive rows a cycle, so that the flips of one cycle spread over all 32
@@ -204,25 +200,53 @@ SX_FQ_DEPTH        15     entries of each flip queue
 SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
 =================  =====  ==================================================
 
-Deadlines are kept per set by a down-counter loaded at ilv_sf_start with
-the cycles left to the read-out deadline and held at zero once it gets
-there, so no deadline can wrap back into range however long the line
-stops. A set whose superframe is still undecided when its counter passes the
-flush point is flushed: itr_flushed pulses once, the open superframe is
-closed as not ok and a later aln_rx_sf_end for it is ignored. A decision
-that meets the flush point in one cycle loses to it. A schedule starts at
-the later of a fixed tail after the last word of its superframe and a
-fixed latency after the decision, never at syn_done, so the number of
-half-iterations that run is a function of port timing alone. syn_done
-always comes before the tail ends, and an assertion checks it. The
-schedule loads its time left from the counter of its set. A final scan
-that does not fit pulses sched_skip like a skipped half-iteration, and
-itr_scan_valid stays low.
+7.1 Deadlines and starts
+------------------------
 
-The counter events are timed as follows. itr_flushed pulses one cycle after
-aln_rx_sf_end with sf_ok low, bypassed or not. itr_decoded pulses at the
-end of every schedule, and itr_scan_valid with it when the scan ran.
-itr_drop_cnt is registered two cycles after the admission decision.
+Deadlines are kept per set by a down-counter loaded at ilv_sf_start and held
+at zero once it gets there, so no deadline can wrap back into range however
+long the line stops. After edge e the counter of a superframe holds t0 +
+SX_RX_DEADLINE − e, where t0 is the edge that samples its first word on
+line_rx. sx_itr counts the aln_rx_valid words from aln_rx_sfs to find word
+2,039, and a tail counter started there runs the start tail. The timing of
+the start, measured at the sx_itr inputs, is given in the following table.
+
+==================================  =============================================
+Event                               Edge
+==================================  =============================================
+word 0 with aln_rx_sfs sampled      t0 + SX_ALN_RX_LAT
+ilv_sf_start sampled, counter load  t0 + SX_ALN_RX_LAT + 1, loaded with 4,733
+word 2,039 sampled                  t2039 + SX_ALN_RX_LAT
+tail flag set                       t2039 + SX_ALN_RX_LAT + 156
+aln_rx_sf_end sampled, wait flag    tE + SX_ALN_RX_LAT
+flush point                         t0 + SX_RX_FLUSH + SX_ALN_RX_LAT
+pick (both flags set, set final)    tS − 1
+first half-iteration starts         tS
+==================================  =============================================
+
+The open superframe is flushed at the flush point when it is still
+undecided, which is where its counter reads 3 or less. itr_flushed pulses
+once, the superframe is closed as not ok and a later aln_rx_sf_end for it is
+ignored. A decision that meets the flush point in one cycle loses to it.
+syn_done always comes before the tail ends (97 cycles after the last word
+at 100 % valid against 156), so the start never waits for it, and an
+assertion checks it. The set is still required to be final, so a late
+syn_done would delay the start and never decode partial syndromes.
+
+At the pick the counter reads L + 2, and n and the scan are decided once
+there against the constants k·SX_HALF + 2 and k·SX_HALF + SX_SCAN_CYCLES +
+2. The n half-iterations then run back to back and the scan follows when it
+fits, so every step ends at or before the deadline. The skipped steps pulse
+sched_skip once each in the cycles after tS, beside the run. A schedule with
+nothing to run waits for its last skip pulse and then pulses itr_decoded.
+At most one set waits for a start at a time, and the sequencer is idle by
+then, because a schedule ends at least 160 cycles before the next tS.
+
+The counter events are timed as follows. itr_flushed pulses one cycle
+after aln_rx_sf_end with sf_ok low, bypassed or not, or one cycle after the
+flush point. itr_decoded pulses at the end of every schedule, and
+itr_scan_valid with it when the scan ran. itr_drop_cnt is registered two
+cycles after the admission decision.
 
 8 sx_dat
 ========
