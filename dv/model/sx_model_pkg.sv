@@ -8,7 +8,16 @@ package sx_model_pkg;
   // Model state
   // ---------------------------------------------------------------------------
   import "DPI-C" function void sx_m_init(input int iterations);
+  import "DPI-C" function void sx_m_init_params(
+    input int iterations,
+    input int dec_engines
+  );
   import "DPI-C" function void sx_m_reset();
+  import "DPI-C" function int sx_m_limit(input string name);
+  import "DPI-C" function void sx_m_edge(
+    input longint at_edge,
+    input int ctrl
+  );
 
   // ---------------------------------------------------------------------------
   // Seeded sources and channel
@@ -42,6 +51,14 @@ package sx_model_pkg;
     output bit [255:0] data,
     output int sof
   );
+  import "DPI-C" function void sx_m_tx_push_at(
+    input bit [255:0] data,
+    input int sof
+  );
+  import "DPI-C" function void sx_m_rx_push_at(
+    input bit [255:0] data,
+    input int lof_frames
+  );
   import "DPI-C" function int sx_m_rx_status();
   import "DPI-C" function int sx_m_tx_status();
   import "DPI-C" function int sx_m_alarm();
@@ -53,6 +70,8 @@ package sx_model_pkg;
   import "DPI-C" function void sx_m_core_push(input bit [255:0] data);
   import "DPI-C" function void sx_m_core_decode(input int decode);
   import "DPI-C" function int sx_m_core_pop(output bit [255:0] data);
+  import "DPI-C" function void sx_m_core_push_at(input bit [255:0] data);
+  import "DPI-C" function void sx_m_core_decide(input int decode);
   import "DPI-C" function longint sx_m_counter(input int index);
   import "DPI-C" function void sx_m_counter_clear(input int index);
 
