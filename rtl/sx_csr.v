@@ -29,6 +29,7 @@ module sx_csr #(
     input  wire        aln_rx_lom,
     input  wire        aln_tx_framed,
     input  wire        aln_tx_sof_err,
+    input  wire        enc_tx_late,
     input  wire [ 4:0] itr_drop_cnt,
     input  wire        itr_skip,
     input  wire        itr_scan_valid,
@@ -65,6 +66,7 @@ module sx_csr #(
   localparam [INDEX_W-1:0] REG_CNT_SKIPPED = 10'h00F;
   localparam [INDEX_W-1:0] REG_CNT_FLUSHED = 10'h010;
   localparam [INDEX_W-1:0] REG_CNT_DECODED = 10'h011;
+  localparam [INDEX_W-1:0] REG_CNT_TX_LATE = 10'h012;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h53584643;
   localparam CTRL_W = 2;
@@ -75,7 +77,7 @@ module sx_csr #(
   localparam [LOF_W-1:0] LOF_FRAMES_RESET = 16'h0A09;
   localparam CONFIG_FIELD_W = 4;
 
-  localparam ALARM_W = 9;
+  localparam ALARM_W = 10;
   localparam ALARM_OOF = 0;
   localparam ALARM_LOF = 1;
   localparam ALARM_LOM = 2;
@@ -85,6 +87,7 @@ module sx_csr #(
   localparam ALARM_DROP = 6;
   localparam ALARM_SKIP = 7;
   localparam ALARM_UNCORR = 8;
+  localparam ALARM_TX_LATE = 9;
 
   localparam LANES = 32;
   localparam LANE_CNT_W = 6;
@@ -123,7 +126,7 @@ module sx_csr #(
     case (csr_index)
       REG_ID, REG_CONFIG, REG_CTRL, REG_LOF_FRAMES, REG_STATUS, REG_ALARM, REG_CNT_H_ONES,
           REG_CNT_H_ZEROS, REG_CNT_S_ONES, REG_CNT_S_ZEROS, REG_CNT_H_UNCORR, REG_CNT_S_UNCORR,
-          REG_CNT_DROPPED, REG_CNT_SKIPPED, REG_CNT_FLUSHED, REG_CNT_DECODED: begin
+          REG_CNT_DROPPED, REG_CNT_SKIPPED, REG_CNT_FLUSHED, REG_CNT_DECODED, REG_CNT_TX_LATE: begin
         csr_mapped = (paddr[1:0] == 2'b00);
       end
       default: begin
@@ -190,6 +193,7 @@ module sx_csr #(
   assign csr_alarm_set[ALARM_SKIP] = itr_skip;
   assign csr_alarm_set[ALARM_UNCORR] = itr_scan_valid &&
       ((itr_uncorr_h != {UNCORR_W{1'b0}}) || (itr_uncorr_s != {UNCORR_W{1'b0}}));
+  assign csr_alarm_set[ALARM_TX_LATE] = enc_tx_late;
 
   assign csr_alarm_clear = (csr_write && csr_mapped && (csr_index == REG_ALARM)) ?
       pwdata[ALARM_W-1:0] : {ALARM_W{1'b0}};
@@ -225,6 +229,7 @@ module sx_csr #(
   wire [  DATA_W-1:0] csr_cnt_skipped;
   wire [  DATA_W-1:0] csr_cnt_flushed;
   wire [  DATA_W-1:0] csr_cnt_decoded;
+  wire [  DATA_W-1:0] csr_cnt_tx_late;
 
   assign csr_flip_h_ones = dat_done_valid & ~dat_done_code & dat_done_old;
   assign csr_flip_h_zeros = dat_done_valid & ~dat_done_code & ~dat_done_old;
@@ -334,6 +339,16 @@ module sx_csr #(
       .cnt_value    (csr_cnt_decoded)
   );
 
+  sx_csr_cnt #(
+      .INC_W(1)
+  ) u_cnt_tx_late (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cnt_increment(enc_tx_late),
+      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_TX_LATE)),
+      .cnt_value    (csr_cnt_tx_late)
+  );
+
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
@@ -350,7 +365,7 @@ module sx_csr #(
       REG_CTRL: csr_rdata = {30'd0, csr_ctrl_q};
       REG_LOF_FRAMES: csr_rdata = {16'd0, csr_lof_frames_q};
       REG_STATUS: csr_rdata = {28'd0, aln_tx_framed, aln_rx_mfas_lock, aln_rx_lof, aln_rx_oof};
-      REG_ALARM: csr_rdata = {23'd0, csr_alarm_q};
+      REG_ALARM: csr_rdata = {{(DATA_W - ALARM_W) {1'b0}}, csr_alarm_q};
       REG_CNT_H_ONES: csr_rdata = csr_cnt_h_ones;
       REG_CNT_H_ZEROS: csr_rdata = csr_cnt_h_zeros;
       REG_CNT_S_ONES: csr_rdata = csr_cnt_s_ones;
@@ -361,6 +376,7 @@ module sx_csr #(
       REG_CNT_SKIPPED: csr_rdata = csr_cnt_skipped;
       REG_CNT_FLUSHED: csr_rdata = csr_cnt_flushed;
       REG_CNT_DECODED: csr_rdata = csr_cnt_decoded;
+      REG_CNT_TX_LATE: csr_rdata = csr_cnt_tx_late;
       default: csr_rdata = {DATA_W{1'b0}};
     endcase
   end

@@ -92,6 +92,7 @@ module sx_top #(
       .aln_rx_lom      (aln_rx_lom),
       .aln_tx_framed   (aln_tx_framed),
       .aln_tx_sof_err  (aln_tx_sof_err),
+      .enc_tx_late     (1'b0),
       .itr_drop_cnt    (itr_drop_cnt),
       .itr_skip        (itr_skip),
       .itr_scan_valid  (itr_scan_valid),

@@ -26,6 +26,7 @@
 #define SX_REG_CNT_SKIPPED   0x03Cu
 #define SX_REG_CNT_FLUSHED   0x040u
 #define SX_REG_CNT_DECODED   0x044u
+#define SX_REG_CNT_TX_LATE   0x048u
 
 /* ----------------------------------------------------------------------------
  * Reset values
@@ -81,7 +82,8 @@
 #define SX_ALARM_DROP        (1u << 6)
 #define SX_ALARM_SKIP        (1u << 7)
 #define SX_ALARM_UNCORR      (1u << 8)
-#define SX_ALARM_ALL         0x000001FFu
+#define SX_ALARM_TX_LATE     (1u << 9)
+#define SX_ALARM_ALL         0x000003FFu
 
 /* ----------------------------------------------------------------------------
  * Access

@@ -10,8 +10,8 @@ module tb_csr;
 
   localparam int Iterations = 3;
   localparam int DecEngines = 8;
-  localparam int Counters = 10;
-  localparam int AlarmBits = 9;
+  localparam int Counters = 11;
+  localparam int AlarmBits = 10;
   localparam longint SeedTraffic = 64'h5358_4353_5254_5241;
   localparam longint SeedReset = 64'h5358_4353_5253_4554;
 
@@ -33,6 +33,7 @@ module tb_csr;
   localparam int CntSkipped = 7;
   localparam int CntFlushed = 8;
   localparam int CntDecoded = 9;
+  localparam int CntTxLate = 10;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -61,6 +62,7 @@ module tb_csr;
   logic        aln_rx_lom;
   logic        aln_tx_framed;
   logic        aln_tx_sof_err;
+  logic        enc_tx_late;
   logic [ 4:0] itr_drop_cnt;
   logic        itr_skip;
   logic        itr_scan_valid;
@@ -104,6 +106,7 @@ module tb_csr;
       .aln_rx_lom      (aln_rx_lom),
       .aln_tx_framed   (aln_tx_framed),
       .aln_tx_sof_err  (aln_tx_sof_err),
+      .enc_tx_late     (enc_tx_late),
       .itr_drop_cnt    (itr_drop_cnt),
       .itr_skip        (itr_skip),
       .itr_scan_valid  (itr_scan_valid),
@@ -141,6 +144,7 @@ module tb_csr;
   // read returns the value before the addition of that edge.
   longint unsigned model_cnt[Counters];
   longint unsigned model_pending[Counters];
+  bit              model_moved[Counters];
   logic [1:0] model_ctrl;
   logic [15:0] model_lof;
   logic [AlarmBits-1:0] model_alarm;
@@ -158,6 +162,7 @@ module tb_csr;
     for (int i = 0; i < Counters; i++) begin
       model_cnt[i] = 0;
       model_pending[i] = 0;
+      model_moved[i] = 0;
     end
     model_ctrl  = 2'b01;
     model_lof   = 16'h0A09;
@@ -169,7 +174,7 @@ module tb_csr;
   function automatic bit addr_mapped(logic [11:0] addr);
     if (addr[1:0] != 2'b00) return 0;
     if (addr <= AddrAlarm) return 1;
-    if (addr >= AddrCntBase && addr <= AddrCntBase + 12'h024) return 1;
+    if (addr >= AddrCntBase && addr <= AddrCntBase + 12'(4 * (Counters - 1))) return 1;
     return 0;
   endfunction
 
@@ -181,13 +186,14 @@ module tb_csr;
       AddrCtrl:      return {30'd0, model_ctrl};
       AddrLofFrames: return {16'd0, model_lof};
       AddrStatus:    return {28'd0, aln_tx_framed, aln_rx_mfas_lock, aln_rx_lof, aln_rx_oof};
-      AddrAlarm:     return {23'd0, model_alarm};
+      AddrAlarm:     return 32'(model_alarm);
       default:       return model_cnt[(addr-AddrCntBase)>>2][31:0];
     endcase
   endfunction
 
   function automatic logic [AlarmBits-1:0] alarm_sources();
     return {
+      enc_tx_late,
       itr_scan_valid && (itr_uncorr_h != 0 || itr_uncorr_s != 0),
       itr_skip,
       itr_drop_cnt != 0,
@@ -222,6 +228,7 @@ module tb_csr;
     events[CntSkipped] = itr_skip;
     events[CntFlushed] = itr_flushed;
     events[CntDecoded] = itr_decoded;
+    events[CntTxLate]  = enc_tx_late;
 
     for (int i = 0; i < Counters; i++) begin
       if (write && paddr == AddrCntBase + 12'(4 * i)) begin
@@ -231,6 +238,7 @@ module tb_csr;
         if (model_cnt[i] > 64'hFFFF_FFFF) model_cnt[i] = 64'hFFFF_FFFF;
       end
       model_pending[i] = events[i];
+      if (model_cnt[i] != 0) model_moved[i] = 1;
     end
 
     if (write && paddr == AddrAlarm) model_alarm = model_alarm & ~pwdata[AlarmBits-1:0];
@@ -272,6 +280,7 @@ module tb_csr;
     aln_rx_slip    = (r[20:18] == 0);
     aln_rx_lom     = (r[23:21] == 0);
     aln_tx_sof_err = (r[27:25] == 0);
+    enc_tx_late    = (r[30:28] == 0);
   endtask
 
   task automatic clear_events();
@@ -288,6 +297,7 @@ module tb_csr;
     aln_rx_slip    = 1'b0;
     aln_rx_lom     = 1'b0;
     aln_tx_sof_err = 1'b0;
+    enc_tx_late    = 1'b0;
   endtask
 
   // Outputs are checked against the model at every rising edge, before the
@@ -428,7 +438,7 @@ module tb_csr;
 
   task automatic test_unmapped();
     int e = errors;
-    logic [11:0] addresses[7] = '{12'h018, 12'h01C, 12'h048, 12'h100, 12'hFFC, 12'h00A, 12'h021};
+    logic [11:0] addresses[7] = '{12'h018, 12'h01C, 12'h04C, 12'h100, 12'hFFC, 12'h00A, 12'h021};
     foreach (addresses[i]) begin
       expect_read(addresses[i], 32'h0, "unmapped read");
       check(last_pslverr, "unmapped read without pslverr");
@@ -447,7 +457,7 @@ module tb_csr;
       expect_read(AddrStatus, 32'(i), "STATUS");
     end
     {aln_tx_framed, aln_rx_mfas_lock, aln_rx_lof, aln_rx_oof} = 4'd0;
-    apb_write(AddrAlarm, 32'h1FF);
+    apb_write(AddrAlarm, 32'h3FF);
     expect_read(AddrAlarm, 32'h0, "ALARM after clear");
     finish_test("status", e);
   endtask
@@ -462,6 +472,7 @@ module tb_csr;
       5: aln_tx_sof_err = 1;
       6: itr_drop_cnt = 5'd1;
       7: itr_skip = 1;
+      9: enc_tx_late = 1;
       default: begin
         itr_scan_valid = 1;
         itr_uncorr_s   = 10'd1;
@@ -523,11 +534,11 @@ module tb_csr;
     clear_events();
     idle(3);
     for (int i = 0; i < Counters; i++) begin
-      check(model_cnt[i] != 0 || i == CntSUncorr || i == CntHUncorr, "counter never moved");
+      check(model_moved[i], $sformatf("counter %0d never moved", i));
       expect_read(AddrCntBase + 12'(4 * i), model_cnt[i][31:0], "counter after traffic");
     end
     for (int i = 0; i < Counters; i++) apb_write(AddrCntBase + 12'(4 * i), 32'h0);
-    apb_write(AddrAlarm, 32'h1FF);
+    apb_write(AddrAlarm, 32'h3FF);
     finish_test("counters_random", e);
   endtask
 
@@ -610,7 +621,7 @@ module tb_csr;
     penable = 0;
     pwrite = 1;
     paddr = AddrAlarm;
-    pwdata = 32'h1FF;
+    pwdata = 32'h3FF;
     aln_rx_slip = 1;
     cycle();
     aln_rx_slip = 0;
@@ -625,6 +636,46 @@ module tb_csr;
     apb_write(AddrAlarm, 32'h8);
     expect_read(AddrAlarm, 32'h0, "SLIP cleared");
     finish_test("meet_alarm_clear", e);
+  endtask
+
+  // A late superframe seen at edge E is in ALARM at E+1 and counted at E+2
+  task automatic test_tx_late_timing();
+    int e = errors;
+    logic [31:0] data;
+    idle(2);
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = AddrCntBase + 12'(4 * CntTxLate);
+    enc_tx_late = 1;
+    cycle();
+    enc_tx_late = 0;
+    penable = 1;
+    cycle();
+    data = last_prdata;
+    psel = 0;
+    penable = 0;
+    check(data == 32'd0, "CNT_TX_LATE read one edge after the event saw it");
+    expect_read(AddrCntBase + 12'(4 * CntTxLate), 32'd1, "CNT_TX_LATE after");
+
+    psel = 1;
+    penable = 0;
+    pwrite = 0;
+    paddr = AddrAlarm;
+    enc_tx_late = 1;
+    cycle();
+    enc_tx_late = 0;
+    penable = 1;
+    cycle();
+    data = last_prdata;
+    psel = 0;
+    penable = 0;
+    check(data == 32'h200, "TX_LATE alarm not set one edge after the event");
+    apb_write(AddrAlarm, 32'h200);
+    expect_read(AddrAlarm, 32'h0, "TX_LATE cleared");
+    expect_read(AddrCntBase + 12'(4 * CntTxLate), 32'd2, "CNT_TX_LATE counts both");
+    apb_write(AddrCntBase + 12'(4 * CntTxLate), 32'h0);
+    finish_test("tx_late_timing", e);
   endtask
 
   // A consumer that captures CTRL at the write edge still sees the old value.
@@ -748,6 +799,7 @@ module tb_csr;
     test_meet_write();
     test_meet_alarm();
     test_meet_ctrl();
+    test_tx_late_timing();
     test_saturation();
     test_reset_traffic();
     $display("%0d passed, %0d failed", passed, failed);
