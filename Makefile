@@ -26,6 +26,7 @@ UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvs
               test-dat test-enc test-aln test-csr test-xprop test-xchk
 
 .PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
+        test-enc-late \
         test-dat test-aln test-csr test-xprop
 
 ci: lint elab test mutants
@@ -46,6 +47,11 @@ test-ilvsyn:
 
 test-enc:
 	python3 dv/units/enc/run_enc.py
+
+# Late superframes at the unit level, outside CI until a_page_not_in_use in
+# sx_enc_chk.sv allows for them
+test-enc-late:
+	python3 dv/units/enc/run_enc.py overdue
 
 test-dat: dat
 

@@ -10,6 +10,9 @@ module sx_enc_mux (
     input  wire         buf_out_fec_en,
     input  wire [255:0] buf_out_data,
     input  wire [255:0] par_rd_word,
+    input  wire [  1:0] par_page_ready,
+    output wire         mux_page_done,
+    output wire         mux_done_page,
     output wire         mux_rd_hi_en,
     output wire         mux_rd_lo_en,
     output wire         mux_rd_page,
@@ -18,7 +21,8 @@ module sx_enc_mux (
     output wire [  2:0] mux_rd_col_hi,
     output wire [  2:0] mux_rd_col_lo,
     output wire         line_tx_valid,
-    output wire [255:0] line_tx_data
+    output wire [255:0] line_tx_data,
+    output wire         mux_tx_late
 );
 
   `include "sx_geom.vh"
@@ -52,6 +56,7 @@ module sx_enc_mux (
 
   reg mux_hi_fec_q;
   reg mux_lo_fec_q;
+  reg mux_first_fec_q;
   reg [BASE_W-1:0] mux_base_q;
   reg [CGRP_W-1:0] mux_cgrp_q;
   reg [COL_SEL_W-1:0] mux_col_hi_q;
@@ -66,8 +71,10 @@ module sx_enc_mux (
   wire word_page = buf_out_sfs ? ~mux_page_q : mux_page_q;
   wire word_fec_en = buf_out_sfs ? buf_out_fec_en : mux_fec_en_q;
   wire word_last = (word_otu_row == OTU_ROW_LAST) && (word_pos == POS_SF_LAST);
-  wire word_hi_fec = buf_out_valid && !buf_out_sfs && mux_active_q && mux_hi_fec_q;
-  wire word_lo_fec = buf_out_valid && !buf_out_sfs && mux_active_q && mux_lo_fec_q;
+  wire word_in_sf = buf_out_valid && !buf_out_sfs && mux_active_q;
+  wire word_hi_fec = word_in_sf && mux_hi_fec_q;
+  wire word_lo_fec = word_in_sf && mux_lo_fec_q;
+  wire word_first_fec = word_in_sf && mux_first_fec_q;
 
   // Advance by two half-words
   wire [POS_W:0] pos_sum = {1'b0, word_pos} + POS_STEP;
@@ -79,6 +86,7 @@ module sx_enc_mux (
   // FEC fields of the next word
   wire next_hi_fec = next_pos >= POS_FEC_FIRST;
   wire next_lo_fec = (next_pos >= POS_LO_FEC_FIRST) && (next_pos != POS_LAST);
+  wire next_first_fec = (next_otu_row == {OTU_ROW_W{1'b0}}) && (next_pos == POS_LO_FEC_FIRST);
   wire [FEC_IDX_W-1:0] hi_fec_idx = next_pos[FEC_IDX_W-1:0] - POS_FEC_FIRST[FEC_IDX_W-1:0];
   wire [FEC_IDX_W-1:0] lo_fec_idx = next_pos[FEC_IDX_W-1:0] - POS_LO_FEC_FIRST[FEC_IDX_W-1:0];
   // Column 63 - (4 * OTU row + index / 4) is the complement of the
@@ -88,31 +96,33 @@ module sx_enc_mux (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mux_active_q  <= 1'b0;
-      mux_pos_q     <= {POS_W{1'b0}};
-      mux_otu_row_q <= {OTU_ROW_W{1'b0}};
-      mux_page_q    <= 1'b1;
-      mux_fec_en_q  <= 1'b0;
-      mux_hi_fec_q  <= 1'b0;
-      mux_lo_fec_q  <= 1'b0;
-      mux_base_q    <= {BASE_W{1'b0}};
-      mux_cgrp_q    <= {CGRP_W{1'b0}};
-      mux_col_hi_q  <= {COL_SEL_W{1'b0}};
-      mux_col_lo_q  <= {COL_SEL_W{1'b0}};
+      mux_active_q    <= 1'b0;
+      mux_pos_q       <= {POS_W{1'b0}};
+      mux_otu_row_q   <= {OTU_ROW_W{1'b0}};
+      mux_page_q      <= 1'b1;
+      mux_fec_en_q    <= 1'b0;
+      mux_hi_fec_q    <= 1'b0;
+      mux_lo_fec_q    <= 1'b0;
+      mux_first_fec_q <= 1'b0;
+      mux_base_q      <= {BASE_W{1'b0}};
+      mux_cgrp_q      <= {CGRP_W{1'b0}};
+      mux_col_hi_q    <= {COL_SEL_W{1'b0}};
+      mux_col_lo_q    <= {COL_SEL_W{1'b0}};
     end else if (buf_out_valid) begin
-      mux_active_q  <= word_active && !word_last;
-      mux_pos_q     <= next_pos;
-      mux_otu_row_q <= next_otu_row;
-      mux_page_q    <= word_page;
-      mux_fec_en_q  <= word_fec_en;
-      mux_hi_fec_q  <= next_hi_fec;
-      mux_lo_fec_q  <= next_lo_fec;
+      mux_active_q    <= word_active && !word_last;
+      mux_pos_q       <= next_pos;
+      mux_otu_row_q   <= next_otu_row;
+      mux_page_q      <= word_page;
+      mux_fec_en_q    <= word_fec_en;
+      mux_hi_fec_q    <= next_hi_fec;
+      mux_lo_fec_q    <= next_lo_fec;
+      mux_first_fec_q <= next_first_fec;
       // A word whose upper half is information takes the lower half as its
       // second half-word, so the base index is one below the lower one.
-      mux_base_q    <= next_hi_fec ? hi_fec_idx[BASE_W-1:0] : lo_fec_idx[BASE_W-1:0] - BASE_ONE;
-      mux_cgrp_q    <= next_hi_fec ? hi_col[COL_W-1:COL_SEL_W] : lo_col[COL_W-1:COL_SEL_W];
-      mux_col_hi_q  <= hi_col[COL_SEL_W-1:0];
-      mux_col_lo_q  <= lo_col[COL_SEL_W-1:0];
+      mux_base_q      <= next_hi_fec ? hi_fec_idx[BASE_W-1:0] : lo_fec_idx[BASE_W-1:0] - BASE_ONE;
+      mux_cgrp_q      <= next_hi_fec ? hi_col[COL_W-1:COL_SEL_W] : lo_col[COL_W-1:COL_SEL_W];
+      mux_col_hi_q    <= hi_col[COL_SEL_W-1:0];
+      mux_col_lo_q    <= lo_col[COL_SEL_W-1:0];
     end
   end
 
@@ -135,8 +145,41 @@ module sx_enc_mux (
     end
   end
 
-  assign mux_rd_hi_en  = word_hi_fec;
-  assign mux_rd_lo_en  = word_lo_fec;
+  // ===========================================================================
+  // Page readiness
+  // ===========================================================================
+
+  // The flag of the page in use is sampled every cycle. The sample taken
+  // before the first FEC field decides for the whole superframe, and a late
+  // superframe reads nothing from its page.
+  reg  mux_ready_q;
+  reg  mux_late_q;
+  reg  mux_page_done_q;
+  reg  mux_done_page_q;
+
+  wire word_par_ok = mux_first_fec_q ? mux_ready_q : !mux_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mux_ready_q     <= 1'b0;
+      mux_late_q      <= 1'b0;
+      mux_page_done_q <= 1'b0;
+      mux_done_page_q <= 1'b0;
+    end else begin
+      mux_ready_q <= par_page_ready[mux_page_q];
+      if (word_first_fec) begin
+        mux_late_q <= !mux_ready_q;
+      end
+      mux_page_done_q <= word_in_sf && word_last;
+      mux_done_page_q <= mux_page_q;
+    end
+  end
+
+  assign mux_page_done = mux_page_done_q;
+  assign mux_done_page = mux_done_page_q;
+
+  assign mux_rd_hi_en  = word_hi_fec && word_par_ok;
+  assign mux_rd_lo_en  = word_lo_fec && word_par_ok;
   assign mux_rd_page   = mux_rd_page_q;
   assign mux_rd_base   = mux_rd_base_q;
   assign mux_rd_cgrp   = mux_rd_cgrp_q;
@@ -150,19 +193,25 @@ module sx_enc_mux (
   reg mux_valid_s2;
   reg mux_hi_fec_s2;
   reg mux_lo_fec_s2;
-  reg mux_fec_en_s2;
+  reg mux_par_en_s2;
+  reg mux_late_s2;
+  reg mux_late_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mux_valid_s2  <= 1'b0;
       mux_hi_fec_s2 <= 1'b0;
       mux_lo_fec_s2 <= 1'b0;
-      mux_fec_en_s2 <= 1'b0;
+      mux_par_en_s2 <= 1'b0;
+      mux_late_s2   <= 1'b0;
+      mux_late_s3   <= 1'b0;
     end else begin
       mux_valid_s2  <= buf_out_valid;
       mux_hi_fec_s2 <= word_hi_fec;
       mux_lo_fec_s2 <= word_lo_fec;
-      mux_fec_en_s2 <= word_fec_en;
+      mux_par_en_s2 <= word_fec_en && word_par_ok;
+      mux_late_s2   <= word_first_fec && !mux_ready_q;
+      mux_late_s3   <= mux_late_s2;
     end
   end
 
@@ -185,10 +234,10 @@ module sx_enc_mux (
       mux_lo_buf_s3  <= 1'b0;
       mux_lo_load_s3 <= 1'b0;
     end else begin
-      mux_hi_par_s3  <= mux_valid_s2 && mux_hi_fec_s2 && mux_fec_en_s2;
+      mux_hi_par_s3  <= mux_valid_s2 && mux_hi_fec_s2 && mux_par_en_s2;
       mux_hi_buf_s3  <= mux_valid_s2 && !mux_hi_fec_s2;
       mux_hi_hold_s3 <= !mux_valid_s2;
-      mux_lo_par_s3  <= mux_valid_s2 && mux_lo_fec_s2 && mux_fec_en_s2;
+      mux_lo_par_s3  <= mux_valid_s2 && mux_lo_fec_s2 && mux_par_en_s2;
       mux_lo_buf_s3  <= mux_valid_s2 && !mux_lo_fec_s2;
       mux_lo_load_s3 <= mux_valid_s2;
     end
@@ -199,9 +248,11 @@ module sx_enc_mux (
   // ===========================================================================
 
   reg mux_out_valid_q;
+  reg mux_out_late_q;
   reg [SX_WORD_BITS-1:0] mux_out_data_q;
 
-  // A FEC half-word with FEC off selects nothing and leaves zeros
+  // A FEC half-word with FEC off or a late page selects nothing and leaves
+  // zeros
   wire [SX_HALF_BITS-1:0] out_hi = ({SX_HALF_BITS{mux_hi_par_s3}} &
                                     par_rd_word[2*SX_HALF_BITS-1:SX_HALF_BITS]) |
       ({SX_HALF_BITS{mux_hi_buf_s3}} & buf_out_data[2*SX_HALF_BITS-1:SX_HALF_BITS]) |
@@ -214,14 +265,17 @@ module sx_enc_mux (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mux_out_valid_q <= 1'b0;
+      mux_out_late_q  <= 1'b0;
       mux_out_data_q  <= {SX_WORD_BITS{1'b0}};
     end else begin
       mux_out_valid_q <= mux_lo_load_s3;
+      mux_out_late_q  <= mux_late_s3;
       mux_out_data_q  <= {out_hi, out_lo};
     end
   end
 
   assign line_tx_valid = mux_out_valid_q;
   assign line_tx_data  = mux_out_data_q;
+  assign mux_tx_late   = mux_out_late_q;
 
 endmodule

@@ -9,6 +9,9 @@ module sx_enc_par (
     input  wire [  8:0] solve_row_index,
     input  wire [ 63:0] solve_row_bits,
     input  wire         solve_page,
+    input  wire         mux_page_done,
+    input  wire         mux_done_page,
+    output wire [  1:0] par_page_ready,
     input  wire         mux_rd_hi_en,
     input  wire         mux_rd_lo_en,
     input  wire         mux_rd_page,
@@ -37,6 +40,9 @@ module sx_enc_par (
   localparam CHUNK_W = TILE_ROWS;
   localparam integer TILE_ROW_MAX = TILE_ROWS - 1;
   localparam [TILE_ROW_W-1:0] TILE_ROW_LAST = TILE_ROW_MAX[TILE_ROW_W-1:0];
+  localparam integer SBLK_MAX = SX_SBLKS - 1;
+  localparam [SX_SBLK_W-1:0] SBLK_LAST = SBLK_MAX[SX_SBLK_W-1:0];
+  localparam PAGES = 2;
 
   // ===========================================================================
   // Row staging
@@ -204,5 +210,34 @@ module sx_enc_par (
       assign par_rd_word[2*SX_HALF_BITS-1-CHUNK_W*slot-:CHUNK_W] = slot_term[PAR_BANKS-1];
     end
   endgenerate
+
+  // ===========================================================================
+  // Page ready flags
+  // ===========================================================================
+
+  // A flag rises with the last tile write of its page and falls when the mux
+  // has passed the last FEC position of the superframe that used the page.
+  reg             par_wr_last_s3;
+  reg             par_wr_page_s3;
+  reg [PAGES-1:0] par_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_wr_last_s3 <= 1'b0;
+      par_wr_page_s3 <= 1'b0;
+      par_ready_q    <= {PAGES{1'b0}};
+    end else begin
+      par_wr_last_s3 <= wr_tile_done && (wr_sblk == SBLK_LAST);
+      par_wr_page_s3 <= solve_page;
+      if (par_wr_last_s3) begin
+        par_ready_q[par_wr_page_s3] <= 1'b1;
+      end
+      if (mux_page_done) begin
+        par_ready_q[mux_done_page] <= 1'b0;
+      end
+    end
+  end
+
+  assign par_page_ready = par_ready_q;
 
 endmodule

@@ -56,6 +56,7 @@ module sx_top #(
   wire         aln_rx_lom;
   wire         aln_tx_framed;
   wire         aln_tx_sof_err;
+  wire         enc_tx_late;
 
   wire [4:0]   itr_drop_cnt;
   wire         itr_skip;
@@ -92,7 +93,7 @@ module sx_top #(
       .aln_rx_lom      (aln_rx_lom),
       .aln_tx_framed   (aln_tx_framed),
       .aln_tx_sof_err  (aln_tx_sof_err),
-      .enc_tx_late     (1'b0),
+      .enc_tx_late     (enc_tx_late),
       .itr_drop_cnt    (itr_drop_cnt),
       .itr_skip        (itr_skip),
       .itr_scan_valid  (itr_scan_valid),
@@ -193,7 +194,8 @@ module sx_top #(
       .aln_tx_sfs   (aln_tx_sfs),
       .csr_tx_fec_en(csr_tx_fec_en),
       .line_tx_valid(line_tx_valid),
-      .line_tx_data (line_tx_data)
+      .line_tx_data (line_tx_data),
+      .enc_tx_late  (enc_tx_late)
   );
 
 endmodule

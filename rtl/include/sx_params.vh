@@ -30,6 +30,14 @@ localparam SX_ENC_WORDS      = 4096;
 localparam SX_ENC_MACROS     = 16;
 localparam SX_ENC_MACRO_WORDS = 256;
 
+// Late transmit superframes
+localparam SX_ENC_TAIL       = 160;
+localparam SX_ENC_SOLVE_LAT  = 519;
+localparam SX_ENC_FLAG_LAT   = 1;
+localparam SX_ENC_READ_LEAD  = 4;
+localparam SX_TX_LATE_SPAN   = SX_D_ENC - SX_ALN_TX_LAT - SX_ENC_TAIL - SX_ENC_SOLVE_LAT -
+                               SX_ENC_FLAG_LAT - SX_ENC_READ_LEAD;
+
 // Iteration schedule
 localparam SX_BDC_LAT        = 12;
 localparam SX_HALF_DRAIN     = 64;

@@ -20,7 +20,10 @@ HALF_BITS = 128
 OTU_ROW_HALVES = 255
 INFO_HALVES = 239
 ENC_DELAY = 3327
-
+FIRST_FEC_WORD = 119
+# Largest span from word 119 to word 2039 that is not late, from the
+# interface specification
+TX_LATE_SPAN = 2643
 
 
 # -----------------------------------------------------------------------------
@@ -331,14 +334,16 @@ def open_codewords(words):
 # -----------------------------------------------------------------------------
 
 def read_log(path):
-    inputs, outputs = [], []
+    inputs, outputs, late = [], [], []
     with open(path, encoding="ascii") as log:
         for line in log:
             fields = line.split()
             if not fields:
                 continue
             if fields[0] == "R":
-                inputs, outputs = [], []
+                inputs, outputs, late = [], [], []
+            elif fields[0] == "L":
+                late.append(int(fields[1]))
             elif fields[0] == "I":
                 inputs.append((int(fields[1]), int(fields[2]), int(fields[3]),
                                int(fields[4], 16)))
@@ -346,13 +351,13 @@ def read_log(path):
                 outputs.append((int(fields[1]), int(fields[2], 16)))
             else:
                 raise ValueError(f"unparsed line: {line.strip()}")
-    return inputs, outputs
+    return inputs, outputs, late
 
 
 def check_run(path, cache_dir):
     """Returns a list of failure messages for one simulation log."""
     bmat = b_matrix(cache_dir)
-    inputs, outputs = read_log(path)
+    inputs, outputs, late_seen = read_log(path)
     errors = []
     if not inputs:
         return ["no input words logged"]
@@ -367,16 +372,21 @@ def check_run(path, cache_dir):
     expected = [word for _, _, _, word in inputs]
     sf_starts = [i for i, (_, sfs, _, _) in enumerate(inputs) if sfs]
     superframes = 0
+    late_expected = []
     for start in sf_starts:
         if start + SF_WORDS > len(inputs):
             errors.append(f"superframe at word {start} incomplete")
             continue
         fec_en = inputs[start][2]
+        first_fec_at = inputs[start + FIRST_FEC_WORD][0]
+        late = inputs[start + SF_WORDS - 1][0] - first_fec_at > TX_LATE_SPAN
+        if late:
+            late_expected.append(first_fec_at + ENC_DELAY)
         block = expected[start:start + SF_WORDS]
-        coded = encode(block, bmat) if fec_en else zero_fill(block)
+        coded = encode(block, bmat) if fec_en and not late else zero_fill(block)
         expected[start:start + SF_WORDS] = coded
         superframes += 1
-        if fec_en:
+        if fec_en and not late:
             out_block = [word for _, word in outputs[start:start + SF_WORDS]]
             if len(out_block) == SF_WORDS:
                 hor, slp = open_codewords(out_block)
@@ -384,12 +394,16 @@ def check_run(path, cache_dir):
                     errors.append(f"superframe at word {start}: {hor} horizontal "
                                   f"and {slp} slope rows open")
 
+    if late_seen != late_expected:
+        errors.append(f"late events at {late_seen}, expected at {late_expected}")
+
     mismatches = [i for i, ((_, got), want) in enumerate(zip(outputs, expected))
                   if got != want]
     if mismatches:
         errors.append(f"{len(mismatches)} words differ, first at word {mismatches[0]}")
     if not errors:
-        print(f"  {len(inputs)} words, {superframes} superframes checked")
+        print(f"  {len(inputs)} words, {superframes} superframes checked, "
+              f"{len(late_expected)} late")
     return errors
 
 

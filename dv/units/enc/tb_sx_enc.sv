@@ -14,6 +14,7 @@ module tb_sx_enc;
   localparam int FILL_COL_LO = 124;
   localparam int FILL_COL_HI = 127;
   localparam int LAST_INFO_WORD = (SX_SF_OTU_ROWS * SX_OTU_ROW_HALVES - SX_FEC_HALVES - 1) / 2;
+  localparam int FIRST_FEC_WORD = SX_INFO_HALVES / 2;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -28,6 +29,7 @@ module tb_sx_enc;
   logic         csr_tx_fec_en = 1'b0;
   wire          line_tx_valid;
   wire  [255:0] line_tx_data;
+  wire          enc_tx_late;
 
   always #HALF_PERIOD clk = ~clk;
 
@@ -40,7 +42,8 @@ module tb_sx_enc;
       .aln_tx_sfs   (aln_tx_sfs),
       .csr_tx_fec_en(csr_tx_fec_en),
       .line_tx_valid(line_tx_valid),
-      .line_tx_data (line_tx_data)
+      .line_tx_data (line_tx_data),
+      .enc_tx_late  (enc_tx_late)
   );
 
   // ===========================================================================
@@ -88,6 +91,9 @@ module tb_sx_enc;
       if (line_tx_valid) begin
         $fdisplay(log_fd, "O %0d %064h", edge_count + 1, line_tx_data);
         out_words <= out_words + 1;
+      end
+      if (enc_tx_late) begin
+        $fdisplay(log_fd, "L %0d", edge_count + 1);
       end
       if (line_tx_valid !== ((edge_count + 1 >= SX_ENC_DELAY) ?
                              in_valid_hist[edge_count+1-SX_ENC_DELAY] : 1'b0)) begin
@@ -153,9 +159,12 @@ module tb_sx_enc;
   localparam int PAT_FOUR_FIVE = 3;
   localparam int PAT_LATE = 4;
   localparam int PAT_RANDOM = 5;
+  localparam int PAT_PAUSE = 6;
 
   int pattern_phase = 0;
   int random_gaps[SX_SF_WORDS];
+  int pause_word = 0;
+  int pause_cycles = 0;
 
   task automatic gap_before_word(int pattern, int word);
     case (pattern)
@@ -196,8 +205,21 @@ module tb_sx_enc;
           repeat (SX_SF_MAX_CYCLES - SX_SF_WORDS) drive_idle();
         end
       end
+      PAT_PAUSE: begin
+        // Full rate with one pause
+        if (word == pause_word) begin
+          repeat (pause_cycles) drive_idle();
+        end
+      end
       default: ;
     endcase
+  endtask
+
+  // Full rate apart from one pause before the given word
+  task automatic send_paused(int word, int cycles, bit fec_en);
+    pause_word   = word;
+    pause_cycles = cycles;
+    send_superframe(PAT_PAUSE, fec_en, 1'b0, 1'b0);
   endtask
 
   // One superframe. The enable toggles right after the first word and at a
@@ -274,6 +296,25 @@ module tb_sx_enc;
       "late": begin
         rng_state = 64'h5EED_0000_1A7E_2550;
         repeat (3) send_superframe(PAT_LATE, 1'b1, 1'b0, 1'b0);
+      end
+      "overdue": begin
+        // At full rate words 119 and 2039 are 1,920 edges apart, so a pause
+        // between them sets the span. Pages alternate, so the FEC-off
+        // superframe leaves the page that the later late superframe finds.
+        int at_limit = SX_TX_LATE_SPAN - (SX_SF_WORDS - 1 - FIRST_FEC_WORD);
+        rng_state = 64'h5EED_0000_0D0E_2643;
+        send_superframe(PAT_FULL, 1'b1, 1'b0, 1'b0);
+        send_paused(1000, at_limit, 1'b1);
+        send_paused(SX_SF_WORDS - 1, at_limit + 1, 1'b1);
+        send_superframe(PAT_FULL, 1'b1, 1'b0, 1'b0);
+        send_paused(1001, 2000, 1'b1);
+        send_paused(1001, 2000, 1'b0);
+        send_superframe(PAT_FULL, 1'b1, 1'b0, 1'b0);
+        send_superframe(PAT_FULL, 1'b0, 1'b0, 1'b0);
+        send_superframe(PAT_FULL, 1'b1, 1'b0, 1'b0);
+        send_paused(LAST_INFO_WORD, at_limit + 1, 1'b1);
+        send_paused(FIRST_FEC_WORD, 3000, 1'b1);
+        send_superframe(PAT_GEAR, 1'b1, 1'b0, 1'b0);
       end
       "reset": begin
         // Reset in the middle of a superframe, then clean traffic. Words
