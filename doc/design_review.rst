@@ -132,3 +132,19 @@ test within one.
      - ``tb-rxc-gaps-sfgap`` (150 idle cycles after the first word of
        every superframe), and the sx_dat assertion that a flip never loses
        its port to a live write or a read-out.
+   * - S4
+     - sys_tx_valid pauses for 2,000 cycles after word 1,000 of a
+       superframe and stays high otherwise. The first FEC field leaves at
+       D_enc before the last information word has arrived, so the line
+       carries a correctly framed superframe with the parity of two
+       superframes earlier, and nothing reports it.
+     - serious
+     - The solve starts a fixed tail after the last word, each parity page
+       has a ready flag that the FEC mux samples at the first FEC field,
+       and a superframe that finds its page not ready is zero-filled,
+       counted in CNT_TX_LATE and sets the TX_LATE alarm.
+     - ``test-enc-late`` (the pause above, spans of SX_TX_LATE_SPAN and
+       SX_TX_LATE_SPAN + 1, a late superframe with FEC off, a FEC-off
+       superframe before a late one on its page), ``test-csr``
+       (tx_late_timing) and the top-level tests ``tb-top-txlate*`` (names
+       to be confirmed).

@@ -98,10 +98,19 @@ SX_RX_FLUSH       4,734  edges from t0 at or after which a decision flushes
                          its superframe (SX_RX_DEADLINE less SX_ALN_RX_LAT)
 SX_RX_START_TAIL  160    edges from t2039 to the earliest schedule start
 SX_RX_START_LAT   4      edges from tE to the earliest schedule start
-SX_TX_LATE_SPAN   2,640  largest t2039 − t119 of a transmit superframe that
-                         is not late (D_enc less the framer latency, the
-                         encoder tail of 160, the solve of 519 and the
-                         flag and read lead of the FEC mux)
+SX_ENC_TAIL       160    edges from the edge at which sx_enc samples the
+                         last word of a superframe (t2039 + 1) to the start
+                         of its solve
+SX_ENC_SOLVE_LAT  519    edges from the solve start to the last page write,
+                         which sets the ready flag of the page
+SX_ENC_FLAG_LAT   1      edges from the flag write to the first sample of
+                         the flag by the FEC mux
+SX_ENC_READ_LEAD  4      edges from the flag sample that decides a
+                         superframe to t119 + D_enc
+SX_TX_LATE_SPAN   2,643  largest t2039 − t119 of a transmit superframe that
+                         is not late, D_enc less the framer latency and the
+                         four constants above (3,328 − 1 − 160 − 519 − 1 −
+                         4)
 ================  =====  ===================================================
 
 4.2 Valid patterns

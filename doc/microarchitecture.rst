@@ -256,22 +256,31 @@ The encoder's timeline carries valid, superframe start and the captured
 FEC enable through a 3,323-cycle delay line (sx_dat_dly). The parity pages
 share eight 32 by 256 banks of sx_ram_2p with the page as the top address
 bit, and each bank word holds one sub-block by eight columns, placed in bank
-(sub-block + column group) mod 8. The solve takes 519 cycles from syn_done
-to the last page write. Measured against t0, the edge that samples the
-first word of a superframe, the pages are complete by t0 + 3,157 at the
-latest, and the first FEC field is read no earlier than t0 + 3,443.
+(sub-block + column group) mod 8. The solve takes SX_ENC_SOLVE_LAT = 519
+cycles from its start to the last page write. Measured against t0, the
+edge that samples the first word of a superframe on sys_tx, a superframe
+within SF_MAX has its page complete by t0 + 3,230 at the latest, and the
+flag sample that decides its first FEC field is taken no earlier than
+t0 + 3,443.
 
-The solve of a superframe starts SX_ENC_TAIL = 160 cycles after its last
-word enters sx_enc, not at syn_done, so the page is complete a fixed time
-after the last word and the late rule of the interface specification is
-exact at the ports. syn_done always comes earlier (97 cycles at 100 %
-valid), and an assertion checks it. Each page has a ready flag, set by the
-last page write of a solve and cleared when the FEC mux passes the last
-FEC position of the superframe that used the page, whether FEC is on or
-off. The mux samples the flag of
-its page at the first FEC field of every superframe and holds the result to
-the end of the superframe. A superframe that finds its page not ready has
-every FEC field zero-filled and raises enc_tx_late once.
+The solve of a superframe starts SX_ENC_TAIL = 160 cycles after the input
+register of sx_enc samples its last word, not at syn_done, so the page is
+complete a fixed time after the last word and the late rule of the
+interface specification is exact at the ports. A word counter at the input
+finds the last word and a down-counter times the tail. The solver takes
+this start on its syn_done port, together with the set of the last
+syn_done. syn_done always comes earlier (97 cycles after the last word at
+100 % valid, and before it when the line pauses among the FEC words of the
+last OTU row), and an assertion checks it.
+
+Each page has a ready flag in sx_enc_par, set by the last tile write of a
+solve and cleared when the FEC mux passes the last FEC position of the
+superframe that used the page, whether FEC is on or off. The mux registers
+the flag of its page every cycle, and the sample it holds at the first FEC
+field (the lower half of word 119) decides for the whole superframe. A
+superframe that finds its page not ready reads nothing from the page, has
+every FEC field zero-filled and raises enc_tx_late for one cycle together
+with its word 119 on line_tx, so sx_csr sees the event at t119 + D_enc.
 
 sx_enc holds its own sx_ilv (TX = 1) and sx_syn (remainder mode), the psum
 step and the q solver (q = B·psum, one sub-block row group at a time over a

@@ -27,8 +27,9 @@ registers sit on APB. The RTL is Verilog-2005 for ASAP7.
   m1·m3·m5·(x^2+x+1), slope generator m1*·m3*·m5*·(x^2+1), diagonal slope map,
   extra parity solved so that both codes close over the superframe.
 * Encoder with two remainder sets, a constant XOR-network solver over a
-  rotating sub-block register (519 cycles a superframe), parity pages and
-  zero fill of the FEC fields when FEC is off.
+  rotating sub-block register (519 cycles a superframe), parity pages with
+  ready flags, and zero fill of the FEC fields when FEC is off or the
+  superframe is late.
 * Decoder with a fixed schedule of 2·ITERATIONS half-iterations and a final
   scan, DEC_ENGINES closed-form t=3 engines, pipelined admission into
   per-bank correction FIFOs, cross-syndrome read-modify-write with bypass, and
@@ -127,7 +128,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_itr against an independent Python schedule, queue overflow, same-bank bursts | 170 passed | `test-itr` |
 | sx_dat delay, gap restart, flip landing | 20 passed | `test-dat` |
 | sx_enc codeword closure and FEC fields against an independent Python encoder | 9 passed | `test-enc` |
-| aligners and registers | 46 and 12 passed | `test-aln`, `test-csr` |
+| aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
 | aligner leaves reset with every output known (Icarus, from X) | passed | `test-xprop` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
@@ -204,3 +205,9 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+12. `make test-enc-late` (the encoder unit case of late superframes, outside
+    CI) fails. Its own checks pass (zero fill, the late event at t119 +
+    D_enc, both sides of SX_TX_LATE_SPAN), but the assertion
+    a_page_not_in_use of the encoder checker fires, because a late
+    superframe leaves its page to the solver while the mux is still in it.
+    That assertion must allow for late superframes.
