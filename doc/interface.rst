@@ -94,8 +94,8 @@ Constant          Value  Meaning
 ================  =====  ===================================================
 SX_RX_DEADLINE    4,736  edges from t0 to the read-out deadline (D less the
                          read-out margin of 64)
-SX_RX_FLUSH       4,732  edges from t0 at or after which tE flushes its
-                         superframe (SX_RX_DEADLINE less SX_RX_START_LAT)
+SX_RX_FLUSH       4,734  edges from t0 at or after which tE flushes its
+                         superframe (SX_RX_DEADLINE less SX_ALN_RX_LAT)
 SX_RX_START_TAIL  160    edges from t2039 to the earliest schedule start
                          (the syndrome tail)
 SX_RX_START_LAT   4      edges from tE to the earliest schedule start

@@ -219,13 +219,15 @@ ilv_sf_start sampled, counter load  t0 + SX_ALN_RX_LAT + 1, loaded with 4,733
 word 2,039 sampled                  t2039 + SX_ALN_RX_LAT
 tail flag set                       t2039 + SX_ALN_RX_LAT + 156
 aln_rx_sf_end sampled, wait flag    tE + SX_ALN_RX_LAT
-flush point                         t0 + SX_RX_FLUSH + SX_ALN_RX_LAT
+flush point                         t0 + SX_RX_DEADLINE
 pick (both flags set, set final)    tS − 1
 first half-iteration starts         tS
 ==================================  =============================================
 
 The open superframe is flushed at the flush point when it is still
-undecided, which is where its counter reads 3 or less. itr_flushed pulses
+undecided, which is where its counter reads 1 or less. The flush point is
+the deadline itself, because the decision reaches sx_itr SX_ALN_RX_LAT
+edges after tE. itr_flushed pulses
 once, the superframe is closed as not ok and a later aln_rx_sf_end for it is
 ignored. A decision that meets the flush point in one cycle loses to it.
 syn_done always comes before the tail ends (97 cycles after the last word

@@ -40,7 +40,7 @@ localparam SX_READ_MARGIN    = 64;
 localparam SX_RX_DEADLINE    = SX_D - SX_READ_MARGIN;
 localparam SX_RX_START_TAIL  = SX_SYN_TAIL;
 localparam SX_RX_START_LAT   = SX_ALN_RX_LAT + 2;
-localparam SX_RX_FLUSH       = SX_RX_DEADLINE - SX_RX_START_LAT;
+localparam SX_RX_FLUSH       = SX_RX_DEADLINE - SX_ALN_RX_LAT;
 
 // Correction queues
 localparam SX_XQ_DEPTH       = 16;

@@ -212,7 +212,7 @@ def run_schedule(errors, iterations, halves=None):
 # -----------------------------------------------------------------------------
 
 RX_DEADLINE = 4736
-RX_FLUSH = 4732
+RX_FLUSH = 4734
 RX_START_TAIL = 160
 RX_START_LAT = 4
 HALF_DRAIN = 64
