@@ -55,7 +55,7 @@
 #define SX_RX_FLUSH       4734
 #define SX_RX_START_TAIL  160
 #define SX_RX_START_LAT   4
-#define SX_TX_LATE_SPAN   2640
+#define SX_TX_LATE_SPAN   2643
 #define SX_HALF_READS     512
 #define SX_HALF_DRAIN     64
 #define SX_SCAN_CYCLES    48
