@@ -239,7 +239,7 @@ module sx_rxc_tb;
   endfunction
 
   // Superframes 3 to 11, in edges from t0: a decision one edge before and at
-  // the flush point, a stop inside, three half-iterations left and a schedule
+  // the flush point, a stop inside, one half-iteration left and a schedule
   // without its final scan. The bench drives 100 % valid around them.
   function automatic void plan_stoplim();
     longint flush;
@@ -262,7 +262,7 @@ module sx_rxc_tb;
     hold_gap[sf_key(5, SX_SF_WORDS - 1)] = flush;
     hold_cycles[sf_key(7, 50)] = 3000;
 
-    left = 3 * half + scan + 20;
+    left = half + scan + 20;
     hold_ref[sf_key(9, 50)] = 0;
     hold_gap[sf_key(9, 50)] = deadline - tail - left - (SX_SF_WORDS - 1 - 51);
 

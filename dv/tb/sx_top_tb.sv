@@ -116,6 +116,9 @@ module sx_top_tb;
   bit        [1:0] edge_mask       [longint];
   longint          rx_start_plan   [int];
   longint          rx_start_seen   [int];
+  bit              late_plan       [int];
+  bit              parity_plan     [int];
+  longint          parity_halves   [int];
   longint          planned_writes;
   longint          edge_writes;
   longint          expect_tx_late;
@@ -379,6 +382,8 @@ module sx_top_tb;
   // ---------------------------------------------------------------------------
   // The source ends inside its last superframe, which is therefore late on
   // transmit and flushed on receive, so it is added to each expected count.
+  // These tests hold the source until the end of reset, so source word 0 is
+  // the first word sampled and opens transmit superframe 0.
   //
   // Source word w of transmit superframe m has index 2,040·m + w. It is sampled
   // on line_rx D_enc + 1 edges after sys_tx and becomes word w − 1 of receive
@@ -395,12 +400,18 @@ module sx_top_tb;
 
   function automatic void plan_txlate();
     longint span;
+    int     late_sfs[3];
+    int     parity_sfs[5];
+    late_sfs   = '{2, 6, 10};
+    parity_sfs = '{3, 4, 7, 8, 11};
     span = sx_m_limit("SX_TX_LATE_SPAN");
     write_at_word[0] = 32'h3;
     hold_cycles[sf_index(2, 1000)] = 2000;
     plan_resume(sf_index(4, 1000), sf_index(4, 119), span - (2039 - 1001));
     plan_resume(sf_index(6, 1000), sf_index(6, 119), span + 1 - (2039 - 1001));
     hold_cycles[sf_index(8, 1000)] = SX_SF_MAX_CYCLES - SX_SF_WORDS;
+    foreach (late_sfs[index]) late_plan[late_sfs[index]] = 1'b1;
+    foreach (parity_sfs[index]) parity_plan[parity_sfs[index]] = 1'b1;
     write_at_word[sf_index(9, 1000)] = 32'h2;
     hold_cycles[sf_index(10, 1000)] = 2000;
     write_at_word[sf_index(10, 500)] = 32'h3;
@@ -413,7 +424,7 @@ module sx_top_tb;
   endfunction
 
   // Receive superframes 3 to 11, in edges from t0: a decision one edge before
-  // and at the flush point, a stop inside, three half-iterations left and a
+  // and at the flush point, a stop inside, one half-iteration left and a
   // schedule without its final scan.
   function automatic void plan_stoplim();
     longint flush;
@@ -434,7 +445,7 @@ module sx_top_tb;
     plan_resume(sf_index(6, 0), sf_index(5, 1), flush);
     hold_cycles[sf_index(7, 51)] = 3000;
 
-    left = 3 * half + scan + 20;
+    left = half + scan + 20;
     plan_resume(sf_index(9, 51), sf_index(9, 1), deadline - tail - left - (SX_SF_WORDS - 52));
 
     left = 2 * ITERATIONS * half + scan / 2;
@@ -518,6 +529,18 @@ module sx_top_tb;
         channel.slip_byte = 5;
       end
       if (toggle_writes && sf_word == 1000) toggle_due = 1'b1;
+    end
+
+    // FEC fields of planned late superframes are zero, the others carry parity
+    if (sf_word >= 0 && (late_plan.exists(tx_sf) || parity_plan.exists(tx_sf))) begin
+      for (int half = 2 * sf_word; half < 2 * sf_word + 2; half++) begin
+        if (half % SX_OTU_ROW_HALVES < SX_INFO_HALVES) continue;
+        if (late_plan.exists(tx_sf))
+          tally.check("late FEC fields zero", (half % 2 == 0 ? word[255:128] : word[127:0]) == '0,
+                      $sformatf("superframe %0d word %0d", tx_sf, sf_word));
+        else if ((half % 2 == 0 ? word[255:128] : word[127:0]) != '0)
+          parity_halves[tx_sf] = (parity_halves.exists(tx_sf) ? parity_halves[tx_sf] : 0) + 1;
+      end
     end
 
     slot                 = int'(tx_index % TB_REF_RING);
@@ -705,7 +728,8 @@ module sx_top_tb;
       next_tx_valid = traffic_on && src_words_left > 0;
       tx_resume     = 1'b0;
     end else begin
-      next_tx_valid = traffic_on && src_words_left > 0 && pattern.next();
+      next_tx_valid = traffic_on && src_words_left > 0 && (!compare_alarms || sync_next[1]) &&
+          pattern.next();
     end
     if (force_first_word && rst_n && sync == 2'b01) next_tx_valid = 1'b1;
     next_tx_data = '0;
@@ -798,10 +822,16 @@ module sx_top_tb;
     longint model_count;
     bit     counters_comparable;
     int     status;
+    int     counters;
+
+    // Only the late-superframe tests read CNT_TX_LATE, so that the other
+    // tests do not depend on the bound APB checker knowing that address.
+    counters = compare_alarms ? CNT_COUNT : CNT_RX_COUNT;
+    foreach (dut_count[index]) dut_count[index] = 0;
 
     apb.read(ADDR_ID, "id");
     apb.read(ADDR_CONFIG, "config");
-    for (int index = 0; index < CNT_COUNT; index++)
+    for (int index = 0; index < counters; index++)
       apb.read(ADDR_CNT + 12'(4 * index), counter_name(index));
     apb.read(ADDR_STATUS, "status");
     apb.read(ADDR_ALARM, "alarm");
@@ -814,13 +844,13 @@ module sx_top_tb;
                 {24'd0, 4'(DEC_ENGINES), 4'(ITERATIONS)}, $sformatf("0x%h", apb.rdata["config"]));
     tally.check("unmapped address error", apb.done("unmapped") && apb.slverr["unmapped"], "");
 
-    for (int index = 0; index < CNT_COUNT; index++)
+    for (int index = 0; index < counters; index++)
       dut_count[index] = longint'(apb.rdata[counter_name(index)]);
 
     // A refused correction leaves the model, which never refuses, so only the
     // superframe counts stay comparable after one.
     counters_comparable = !(burst_test && dut_count[CNT_DROPPED] != 0);
-    for (int index = 0; index < CNT_COUNT; index++) begin
+    for (int index = 0; index < counters; index++) begin
       model_count = sx_m_counter(index);
       if (counters_comparable || index >= CNT_FLUSHED)
         tally.check({"counter ", counter_name(index)}, dut_count[index] == model_count,
@@ -847,7 +877,8 @@ module sx_top_tb;
       end
       "fas_emul": begin
         tally.check("no slip from FAS emulation", !apb.rdata["alarm"][ALARM_SLIP], "");
-        tally.check("no flush from FAS emulation", dut_count[CNT_FLUSHED] == 0, "");
+        tally.check("no flush from FAS emulation", dut_count[CNT_FLUSHED] == 1,
+                    $sformatf("%0d flushed, only the last superframe expected", dut_count[CNT_FLUSHED]));
       end
       "burst": begin
         tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
@@ -868,6 +899,10 @@ module sx_top_tb;
                     $sformatf("dut %0d model %0d planned %0d", dut_count[CNT_TX_LATE],
                               sx_m_counter(CNT_TX_LATE), expect_tx_late));
         tally.check("TX_LATE alarm", apb.rdata["alarm"][ALARM_TX_LATE], "");
+        foreach (parity_plan[sf])
+          tally.check("parity sent when not late", parity_halves.exists(sf) && parity_halves[sf] > 200,
+                      $sformatf("superframe %0d, %0d nonzero FEC halves", sf,
+                                parity_halves.exists(sf) ? parity_halves[sf] : 0));
       end
       "linestop", "stoplim": begin
         tally.check("stopped superframes flushed", dut_count[CNT_FLUSHED] == expect_flushed &&

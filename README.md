@@ -87,8 +87,10 @@ unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
 with read_slang, slang, Icarus Verilog, gcc and Python 3.
 
 Targets outside CI: `make test-long` (target 3 and the BER curve), `make
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep) and
-`make tables` (regenerate the constant tables).
+synth` (ASAP7 synthesis and timing), `make params` (parameter sweep),
+`make tb-params` (the top-level BER 1e-3 loop test at the parameter corners,
+each with its own build, and the illegal pair rejected) and `make tables`
+(regenerate the constant tables).
 
 ## Measured results
 
