@@ -89,8 +89,9 @@ with read_slang, slang, Icarus Verilog, gcc and Python 3.
 Targets outside CI: `make test-long` (target 3 and the BER curve), `make
 synth` (ASAP7 synthesis and timing), `make params` (parameter sweep),
 `make tb-params` (the top-level BER 1e-3 loop test at the parameter corners,
-each with its own build, and the illegal pair rejected) and `make tables`
-(regenerate the constant tables).
+each with its own build, and the illegal pair rejected), `make tb-late`
+(the top-level late-superframe, line-stop and control-edge tests, see known
+issue 13) and `make tables` (regenerate the constant tables).
 
 ## Measured results
 
@@ -136,6 +137,23 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
+
+Late superframes, line stops and CTRL writes at their sampling edges are
+checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4. The model
+takes the edge of every sampled word, so it applies the late-superframe
+limits and the CTRL capture edges of the interface specification. Each test
+compares every line_tx and sys_rx word, every counter and, at the top, ALARM
+with the model. The source of each test ends inside a superframe, which is
+therefore flushed on receive and late on transmit and is counted as such.
+
+| check | result | make target |
+|---|---|---|
+| receive core, line stopped for 3,000, 17,000 and 40,000 cycles after a superframe's last word at BER 1e-3 | passed, the stopped superframe flushed, later words bit-exact | `tb-rxc-linestop-3000`, `-17000`, `-40000` (in `make test`) |
+| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 15 skipped and 2 flushed as planned | `tb-rxc-linestop-limits` (in `make test`) |
+| top, the same line stops and limits created by pausing sys_tx, BER 1e-3 | words, counters and ALARM equal the model (17 skipped, 3 flushed, UNCORR rows of the one-half schedule counted), failed on bound assertions (known issue 13) | `tb-top-linestop-*` (`make tb-late`) |
+| top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late superframe with FEC off, clean superframes after each | words, counters and ALARM equal the model, 4 late superframes counted, all 768 FEC fields of the 3 planned late ones zero, parity sent in the 5 others, failed on bound assertions (known issue 13) | `tb-top-txlate` (`make tb-late`) |
+| top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | words, counters and ALARM equal the model, failed on one bound assertion (known issue 13) | `tb-top-ctrledge` (`make tb-late`) |
+| top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8), (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check | CORNERS_RESULT | `make tb-params` |
 
 Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
 ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
@@ -196,8 +214,9 @@ The items below are open. Each is a known gap, not a passing check.
    and m23) are dropped or unusable because timing fixes rewrote their
    lines, and no new draw has replaced them.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
-   superframe starts, so a RX_BYPASS write at its sampling edge is not
-   tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
+   superframe starts. Writes at the sampling edges of RX_BYPASS and
+   TX_FEC_EN are tested at the top by `tb-top-ctrledge`, which is outside
+   CI (known issue 13).
 8. `make ci` took 12 minutes on 8 cores from a clean clone, above the
    ten-minute aim, mostly in Verilator C++ compiles of the wide testbenches.
 9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
@@ -213,3 +232,11 @@ The items below are open. Each is a known gap, not a passing check.
     a_page_not_in_use of the encoder checker fires, because a late
     superframe leaves its page to the solver while the mux is still in it.
     That assertion must allow for late superframes.
+13. The top-level tests of `make tb-late` fail on bound checker assertions
+    alone, while every word, counter and ALARM equals the model.
+    a_page_not_in_use of the encoder checker fires whenever a solve writes
+    the page of a superframe whose word 0 has already left, which a sys_tx
+    pause after word 0 or a late superframe causes, and a_apb_error_unmapped
+    of the top checker still treats CNT_TX_LATE (0x048) as unmapped. These
+    tests stay outside CI until the checkers follow the interface
+    specification.
