@@ -44,7 +44,6 @@ module sx_enc_solve (
   reg solve_page_q;
 
   wire [SLOT_W-1:0] issue_slot = solve_issue_cnt_q[SLOT_W-1:0];
-  wire [SX_SBLK_W-1:0] issue_sblk = solve_issue_cnt_q[ISSUE_W-1:SLOT_W];
   wire issue_read = solve_issue_q && (issue_slot[SLOT_W-1:1] == {(SLOT_W - 1) {1'b0}});
   wire issue_half = issue_slot[0];
 
@@ -73,14 +72,46 @@ module sx_enc_solve (
     end
   end
 
-  // Remainder requests
+  // Remainder requests. Every lane runs its own copy of the read sequence
+  // and registers its request and row from it. A request shared by the 32
+  // lanes would let synthesis merge the read enables of all remainder banks
+  // into one flop per set, with more than a thousand loads. A count rests
+  // at zero between solves, because every solve ends on its wrap, so the
+  // start only sets the on flag and loads one gate per lane.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_req
       localparam integer LANE_ID = lane;
       localparam [SX_BANK_W-1:0] LANE_BANK = LANE_ID[SX_BANK_W-1:0];
-      assign solve_rd_req[lane] = issue_read;
-      assign solve_rd_row[SX_ROW_W*lane+:SX_ROW_W] = {issue_sblk, issue_half, LANE_BANK};
+
+      reg req_on_q;
+      reg [ISSUE_W-1:0] req_cnt_q;
+      reg req_read_q;
+      reg [SX_SBLK_W-1:0] req_sblk_q;
+      reg req_half_q;
+
+      wire next_on = syn_done || (req_on_q && (req_cnt_q != ISSUE_LAST));
+      wire [ISSUE_W-1:0] next_cnt = req_cnt_q + {{(ISSUE_W - 1) {1'b0}}, req_on_q};
+      wire [SLOT_W-1:0] next_slot = next_cnt[SLOT_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          req_on_q   <= 1'b0;
+          req_cnt_q  <= {ISSUE_W{1'b0}};
+          req_read_q <= 1'b0;
+          req_sblk_q <= {SX_SBLK_W{1'b0}};
+          req_half_q <= 1'b0;
+        end else begin
+          req_on_q   <= next_on;
+          req_cnt_q  <= next_cnt;
+          req_read_q <= next_on && (next_slot[SLOT_W-1:1] == {(SLOT_W - 1) {1'b0}});
+          req_sblk_q <= next_cnt[ISSUE_W-1:SLOT_W];
+          req_half_q <= next_slot[0];
+        end
+      end
+
+      assign solve_rd_req[lane] = req_read_q;
+      assign solve_rd_row[SX_ROW_W*lane+:SX_ROW_W] = {req_sblk_q, req_half_q, LANE_BANK};
     end
   endgenerate
 
@@ -177,7 +208,8 @@ module sx_enc_solve (
   // and no strobe drives more than one slice. The strobes have no reset and
   // come in both polarities, which puts them on strong flops with no
   // inverter behind them. Between sub-blocks the register keeps rotating,
-  // because nothing reads it then.
+  // because nothing reads it then. Like the lane counts, a slice count rests
+  // at zero between solves.
   reg     [ROT_SLICES-1:0] solve_slice_on_q;
   reg     [   ISSUE_W-1:0] solve_slice_cnt_q[0:ROT_SLICES-1];
   reg     [ROT_SLICES-1:0] solve_load_q;
@@ -193,8 +225,7 @@ module sx_enc_solve (
     end else begin
       for (slice_idx = 0; slice_idx < ROT_SLICES; slice_idx = slice_idx + 1) begin
         if (syn_done) begin
-          solve_slice_on_q[slice_idx]  <= 1'b1;
-          solve_slice_cnt_q[slice_idx] <= {ISSUE_W{1'b0}};
+          solve_slice_on_q[slice_idx] <= 1'b1;
         end else if (solve_slice_on_q[slice_idx]) begin
           solve_slice_cnt_q[slice_idx] <= solve_slice_cnt_q[slice_idx] + 1'b1;
           if (solve_slice_cnt_q[slice_idx] == ISSUE_LAST) begin

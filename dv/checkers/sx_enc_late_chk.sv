@@ -190,6 +190,40 @@ module sx_enc_late_chk (
 endmodule
 
 // =============================================================================
+// Solver read requests
+// =============================================================================
+
+module sx_enc_solve_req_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         solve_issue_q,
+    input logic [  8:0] solve_issue_cnt_q,
+    input logic [ 31:0] solve_rd_req,
+    input logic [287:0] solve_rd_row
+);
+
+  localparam int LANES = 32;
+
+  logic issue;
+  assign issue = solve_issue_q && (solve_issue_cnt_q[4:1] == 4'd0);
+
+  // Every lane copy of the read sequence follows the shared one
+  a_lane_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_rd_req == {LANES{issue}});
+
+  a_idle_count_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !solve_issue_q |-> (solve_issue_cnt_q == 9'd0));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_lane_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        solve_rd_row[9*lane+:9] == {solve_issue_cnt_q[8:5], solve_issue_cnt_q[0], 4'(lane)});
+  end
+
+endmodule
+
+// =============================================================================
 // Registers
 // =============================================================================
 
@@ -217,6 +251,15 @@ bind sx_enc sx_enc_late_chk u_enc_late_chk (
     .mux_page_done    (mux_page_done),
     .mux_done_page    (mux_done_page),
     .enc_tx_late      (enc_tx_late)
+);
+
+bind sx_enc_solve sx_enc_solve_req_chk u_enc_solve_req_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .solve_issue_q    (solve_issue_q),
+    .solve_issue_cnt_q(solve_issue_cnt_q),
+    .solve_rd_req     (solve_rd_req),
+    .solve_rd_row     (solve_rd_row)
 );
 
 bind sx_csr sx_csr_tx_late_chk u_csr_tx_late_chk (
