@@ -4,7 +4,8 @@
 
 module sx_itr #(
     parameter ITERATIONS  = 4,
-    parameter DEC_ENGINES = 4
+    parameter DEC_ENGINES = 4,
+    parameter ROWS        = 512
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -60,16 +61,22 @@ module sx_itr #(
   localparam TAG_W           = SX_ROW_W + SX_SYN_W;
   localparam XQ_W            = SX_ROW_W + SX_SYN_W;
   localparam PAY_W           = SX_SF_WORD_W + 8 + 1 + XQ_W;
-  localparam ITR_READ_CYCLES = (SX_ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
-  localparam ITR_BLOCK_ROWS  = SX_ROWS / 2;
+  localparam ITR_READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
+  localparam ITR_BLOCK_ROWS  = ROWS / 2;
+  localparam ITR_BLOCK_W     = $clog2(ITR_BLOCK_ROWS);
   localparam ITR_READ_STEPS  = 2 * ((ITR_BLOCK_ROWS + DEC_ENGINES - 1) / DEC_ENGINES);
   localparam SX_HALF         = ITR_READ_CYCLES + SX_HALF_DRAIN;
   localparam ITR_SCHED       = 2 * ITERATIONS * SX_HALF + SX_SCAN_CYCLES;
   localparam ITR_D_MIN       = SX_SF_MAX_CYCLES + SX_SYN_TAIL + SX_SCHED_BUDGET +
       SX_READ_MARGIN + SX_ALN_RX_LAT;
 
-  // Buffer less the pair skips of three superframes and one pair
-  localparam ITR_PAIR_SKIP   = 135;
+  // Buffer less the pair skips of three superframes and one pair. A
+  // superframe skips the rest of its last pair and at most a pair less one
+  // word when its start realigns the pointer.
+  localparam ITR_SF_WORDS    = (ROWS / SX_SBLK_ROWS * SX_OTU_ROW_HALVES + 1) / 2;
+  localparam ITR_SF_PAIRS    = (ITR_SF_WORDS + SX_DAT_PAIR_WORDS - 1) / SX_DAT_PAIR_WORDS;
+  localparam ITR_PAIR_SKIP   = ITR_SF_PAIRS * SX_DAT_PAIR_WORDS - ITR_SF_WORDS +
+      SX_DAT_PAIR_WORDS - 1;
   localparam ITR_D_MAX       = SX_DAT_WORDS - 3 * ITR_PAIR_SKIP - SX_DAT_PAIR_WORDS;
   // verilog_format: on
 
@@ -81,7 +88,8 @@ module sx_itr #(
   // ===========================================================================
 
   // verilog_format: off
-  localparam ITR_ILLEGAL = (DEC_ENGINES < 2) || (DEC_ENGINES > 8) || (ITERATIONS < 2) ||
+  localparam ITR_ILLEGAL = (ROWS < SX_SBLK_ROWS) || (ROWS > SX_ROWS) ||
+      (ROWS != (1 << $clog2(ROWS))) || (DEC_ENGINES < 2) || (DEC_ENGINES > 8) || (ITERATIONS < 2) ||
       (ITERATIONS > 6) || (ITR_SCHED > SX_SCHED_BUDGET) || (SX_D < ITR_D_MIN) ||
       (SX_D > ITR_D_MAX) || (ITR_PIPE + 8 + ITR_READ_STEPS - ITR_READ_CYCLES > SX_HALF_DRAIN);
   // verilog_format: on
@@ -89,7 +97,7 @@ module sx_itr #(
   generate
     if (ITR_ILLEGAL) begin : g_illegal
 `ifdef VERILATOR
-      initial $error("sx_itr: illegal ITERATIONS/DEC_ENGINES pair or SX_D");
+      initial $error("sx_itr: illegal ITERATIONS/DEC_ENGINES pair, ROWS or SX_D");
 `endif
       sx_itr_illegal_parameter_pair u_illegal ();
     end
@@ -118,7 +126,8 @@ module sx_itr #(
 
   sx_itr_sched #(
       .ITERATIONS (ITERATIONS),
-      .DEC_ENGINES(DEC_ENGINES)
+      .DEC_ENGINES(DEC_ENGINES),
+      .ROWS       (ROWS)
   ) u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -170,7 +179,7 @@ module sx_itr #(
         rd_row_s0[SX_ROW_W*l+:SX_ROW_W] = {sched_scan_step, l[3:0]};
       end else if (sched_rd_valid && (l[4] == sched_code)) begin
         for (e = 0; e < ENG; e = e + 1) begin
-          if (({1'b0, sched_rd_row[7:0]} + e[8:0] < ITR_BLOCK_ROWS[8:0]) &&
+          if (({1'b0, sched_rd_row[ITR_BLOCK_W-1:0]} + e[8:0] < ITR_BLOCK_ROWS[8:0]) &&
               (eng_row_s0[e][3:0] == l[3:0])) begin
             rd_req_s0[l]                    = 1'b1;
             rd_row_s0[SX_ROW_W*l+:SX_ROW_W] = eng_row_s0[e];
@@ -237,7 +246,8 @@ module sx_itr #(
 
     for (e = 0; e < ENG; e = e + 1) begin
       bi_row_sum = data_row_r + e[8:0];
-      bi_valid_r[e] = data_half_r && ({1'b0, data_row_r[7:0]} + e[8:0] < ITR_BLOCK_ROWS[8:0]);
+      bi_valid_r[e] = data_half_r &&
+          ({1'b0, data_row_r[ITR_BLOCK_W-1:0]} + e[8:0] < ITR_BLOCK_ROWS[8:0]);
       bi_row_r[SX_ROW_W*e+:SX_ROW_W] = bi_row_sum;
       bi_syn_r[SX_SYN_W*e+:SX_SYN_W]    =
           syn_rd_data[SX_SYN_W*{data_code_r, bi_row_sum[3:0]}+:SX_SYN_W];
@@ -315,7 +325,9 @@ module sx_itr #(
 
         assign slot_valid = bdc_out_valid[ge] && !bdc_out_fail[ge] && (bdc_out_cnt[2*ge+:2] > gk);
 
-        sx_itr_map u_map (
+        sx_itr_map #(
+            .ROWS(ROWS)
+        ) u_map (
             .clk              (clk),
             .rst_n            (rst_n),
             .map_in_valid     (slot_valid),

@@ -4,7 +4,8 @@
 
 module sx_itr_sched #(
     parameter ITERATIONS  = 4,
-    parameter DEC_ENGINES = 4
+    parameter DEC_ENGINES = 4,
+    parameter ROWS        = 512
 ) (
     input  wire       clk,
     input  wire       rst_n,
@@ -40,13 +41,14 @@ module sx_itr_sched #(
 
   // verilog_format: off
   localparam ITR_STEP_W      = 9;
-  localparam ITR_READ_CYCLES = (SX_ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
-  localparam ITR_BLOCK_ROWS  = SX_ROWS / 2;
+  localparam ITR_READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
+  localparam ITR_BLOCK_ROWS  = ROWS / 2;
+  localparam ITR_BLOCK_W     = $clog2(ITR_BLOCK_ROWS);
   localparam ITR_READ_STEPS  = 2 * ((ITR_BLOCK_ROWS + DEC_ENGINES - 1) / DEC_ENGINES);
   localparam SX_HALF         = ITR_READ_CYCLES + SX_HALF_DRAIN;
   localparam ITR_HALF_LAST   = SX_HALF - 1;
   localparam ITR_SCAN_LAST   = SX_SCAN_CYCLES - 1;
-  localparam ITR_SCAN_READS  = SX_ROWS / SX_BANKS;
+  localparam ITR_SCAN_READS  = ROWS / SX_BANKS;
   // verilog_format: on
 
   // ===========================================================================
@@ -341,11 +343,13 @@ module sx_itr_sched #(
   reg                   scan_end_q;
   reg                   decoded_q;
 
+  wire [ ITR_BLOCK_W:0] block_row;
   wire                  half_end;
   wire                  half_final;
   wire                  scan_last;
   wire [HALF_IDX_W-1:0] start_skips;
 
+  assign block_row   = {block_q, row_q[ITR_BLOCK_W-1:0]};
   assign half_end    = (state_q == ST_HALF) && (step_q == ITR_HALF_LAST[ITR_STEP_W-1:0]);
   assign half_final  = half_end && (halves_left_q == {{(HALF_IDX_W - 1) {1'b0}}, 1'b1});
   assign scan_last   = (state_q == ST_SCAN) && (step_q == ITR_SCAN_LAST[ITR_STEP_W-1:0]);
@@ -408,9 +412,9 @@ module sx_itr_sched #(
           end
         end
 
-        // Reads alternate between rows 0 to 255 and rows 256 to 511. Row bit 8
-        // sets the word parity of an information flip, so one block per cycle
-        // would load only half of the flip queues.
+        // Reads alternate between the lower and the upper half of the rows.
+        // At 512 rows, row bit 8 sets the word parity of an information flip,
+        // so one block per cycle would load only half of the flip queues.
         ST_HALF: begin
           step_q  <= step_q + 1'b1;
           left_q  <= left_q - 1'b1;
@@ -455,7 +459,7 @@ module sx_itr_sched #(
   assign sched_base       = run_base_q;
   assign sched_code       = half_q[0];
   assign sched_rd_valid   = (state_q == ST_HALF) && (step_q < ITR_READ_STEPS[ITR_STEP_W-1:0]);
-  assign sched_rd_row     = {block_q, row_q};
+  assign sched_rd_row     = block_row;
   assign sched_left       = left_q;
   assign sched_scan_valid = (state_q == ST_SCAN) && (step_q < ITR_SCAN_READS[ITR_STEP_W-1:0]);
   assign sched_scan_step  = step_q[4:0];

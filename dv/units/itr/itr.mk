@@ -12,9 +12,9 @@ ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v r
 test-itr:
 	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD)
 
-# Adds the 3x3 pair
+# Adds the 3x3 pair and the reduced layouts of 64 and 32 rows
 test-itr-all:
-	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --pairs "4,4;6,8;3,3"
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --pairs "4,4;6,8;3,3;4,4,64;2,8,32"
 
 lint-itr:
 	verilator --lint-only -Wall -Irtl/include -Irtl/tables --top-module sx_itr \

@@ -118,28 +118,32 @@ def decode(code, syn):
 # -----------------------------------------------------------------------------
 
 
-def slope_row(i, j):
-    return 32 * (((i // 32) - (j // 64)) % 16) + ((i - j - 1) % 32)
+# With fewer rows than 512 the sub-blocks wrap modulo rows / 32, and bit k of
+# a field in transmission order is row k mod rows of column k / rows.
 
 
-def hor_row(r, j):
-    return 32 * (((r // 32) + (j // 64)) % 16) + (((r % 32) + j + 1) % 32)
+def slope_row(i, j, rows=ROWS):
+    return 32 * (((i // 32) - (j // 64)) % (rows // 32)) + ((i - j - 1) % 32)
 
 
-def data_address(i, j):
+def hor_row(r, j, rows=ROWS):
+    return 32 * (((r // 32) + (j // 64)) % (rows // 32)) + (((r % 32) + j + 1) % 32)
+
+
+def data_address(i, j, rows=ROWS):
     """(word, bit) of array bit (I, J), code definition section 4."""
     if j >= 64:
-        n = 4 * (1019 - j) + i // 128
-        r, p = divmod(n, 239)
+        k = rows * (1019 - j) + i
+        r, p = divmod(k // 128, 239)
         h = 255 * r + p
     else:
-        r = (63 - j) // 4
-        f = 4 * ((63 - j) % 4) + i // 128
+        k = rows * (63 - j) + i
+        r, f = divmod(k // 128, 16)
         h = 255 * r + 239 + f
-    return h // 2, 255 - 128 * (h % 2) - (i % 128)
+    return h // 2, 255 - 128 * (h % 2) - (k % 128)
 
 
-def array_bit(word, bit):
+def array_bit(word, bit, rows=ROWS):
     """(I, J) of a superframe word and bit, the inverse of data_address."""
     if bit >= 128:
         h, low = 2 * word, 255 - bit
@@ -147,10 +151,10 @@ def array_bit(word, bit):
         h, low = 2 * word + 1, 127 - bit
     r, p = divmod(h, 255)
     if p < 239:
-        n = 239 * r + p
-        return 128 * (n % 4) + low, 1019 - n // 4
-    f = p - 239
-    return 128 * (f % 4) + low, 63 - 4 * r - f // 4
+        k = 128 * (239 * r + p) + low
+        return k % rows, 1019 - k // rows
+    k = 128 * (16 * r + p - 239) + low
+    return k % rows, 63 - k // rows
 
 
 def flip_queue(word):
@@ -162,25 +166,25 @@ def flip_queue(word):
 # -----------------------------------------------------------------------------
 
 
-def syndromes(errors):
+def syndromes(errors, rows=ROWS):
     """Both syndrome tables of an error pattern given as a set of (I, J)."""
-    hor = [0] * ROWS
-    slp = [0] * ROWS
+    hor = [0] * rows
+    slp = [0] * rows
     for i, j in errors:
         hor[i] ^= contrib(HOR, j)
-        slp[slope_row(i, j)] ^= contrib(SLP, 1019 - j)
+        slp[slope_row(i, j, rows)] ^= contrib(SLP, 1019 - j)
     return hor, slp
 
 
-def random_errors(rng, ber):
-    count = rng.binomial(ROWS * CODE_LEN, ber)
-    flat = rng.choice(ROWS * CODE_LEN, size=count, replace=False)
+def random_errors(rng, ber, rows=ROWS):
+    count = rng.binomial(rows * CODE_LEN, ber)
+    flat = rng.choice(rows * CODE_LEN, size=count, replace=False)
     return {(int(f) // CODE_LEN, int(f) % CODE_LEN) for f in flat}
 
 
-def run_schedule(errors, iterations, halves=None):
+def run_schedule(errors, iterations, halves=None, rows=ROWS):
     """Half-iterations of code definition section 8 without refusals."""
-    hor, slp = syndromes(errors)
+    hor, slp = syndromes(errors, rows)
     syn = [hor, slp]
     residual = set(errors)
     flips = []
@@ -189,19 +193,19 @@ def run_schedule(errors, iterations, halves=None):
     for half in range(halves):
         code = half % 2
         snapshot = list(syn[code])
-        for row in range(ROWS):
+        for row in range(rows):
             if snapshot[row] == 0:
                 continue
             cols = decode(code, snapshot[row])
             if not cols:
                 continue
             for j in cols:
-                i = row if code == HOR else hor_row(row, j)
-                r = slope_row(i, j)
+                i = row if code == HOR else hor_row(row, j, rows)
+                r = slope_row(i, j, rows)
                 syn[HOR][i] ^= contrib(HOR, j)
                 syn[SLP][r] ^= contrib(SLP, 1019 - j)
                 residual ^= {(i, j)}
-                word, bit = data_address(i, j)
+                word, bit = data_address(i, j, rows)
                 flips.append((word, bit, code))
     scan = (sum(1 for s in syn[HOR] if s), sum(1 for s in syn[SLP] if s))
     return syn, flips, scan, residual
@@ -219,16 +223,16 @@ HALF_DRAIN = 64
 SCAN_CYCLES = 48
 
 
-def half_cycles(engines):
-    return -(-ROWS // engines) + HALF_DRAIN
+def half_cycles(engines, rows=ROWS):
+    return -(-rows // engines) + HALF_DRAIN
 
 
-def port_schedule(t0, t2039, t_end, iterations, engines):
+def port_schedule(t0, t2039, t_end, iterations, engines, rows=ROWS):
     """None when the superframe is flushed, otherwise (halves run, scan run)."""
     if t_end >= t0 + RX_FLUSH:
         return None
     t_start = max(t2039 + RX_START_TAIL, t_end + RX_START_LAT)
     left = max(0, t0 + RX_DEADLINE - t_start)
-    half = half_cycles(engines)
+    half = half_cycles(engines, rows)
     halves = min(2 * iterations, left // half)
     return halves, left - halves * half >= SCAN_CYCLES

@@ -28,8 +28,12 @@ ALN_LAT = 2
 # -----------------------------------------------------------------------------
 
 
-def build(iterations, engines, build_root):
-    out = os.path.join(build_root, f"i{iterations}_e{engines}")
+def pair_dir(iterations, engines, rows):
+    return f"i{iterations}_e{engines}" + ("" if rows == ref.ROWS else f"_r{rows}")
+
+
+def build(iterations, engines, rows, build_root):
+    out = os.path.join(build_root, pair_dir(iterations, engines, rows))
     os.makedirs(out, exist_ok=True)
     bdc = os.path.join(ROOT, "rtl", "sx_bdc.v")
     if not os.path.exists(bdc):
@@ -41,7 +45,7 @@ def build(iterations, engines, build_root):
            "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-j", "8", "-CFLAGS", "-O0", "--output-split", "5000",
            f"-I{ROOT}/rtl/include", f"-I{ROOT}/rtl/tables",
-           f"-GITERATIONS={iterations}", f"-GDEC_ENGINES={engines}",
+           f"-GITERATIONS={iterations}", f"-GDEC_ENGINES={engines}", f"-GROWS={rows}",
            "--top-module", "tb_sx_itr", "--Mdir", os.path.join(out, "obj"),
            "-o", "sim", *rtl, bdc,
            os.path.join(ROOT, "dv", "checkers", "sx_itr_chk.sv"),
@@ -55,11 +59,11 @@ def build(iterations, engines, build_root):
     return os.path.join(out, "obj", "sim")
 
 
-def build_map(build_root):
-    out = os.path.join(build_root, "map")
+def build_map(build_root, rows=512):
+    out = os.path.join(build_root, f"map_r{rows}")
     cmd = ["verilator", "--binary", "--timing", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-CFLAGS", "-O1", f"-I{ROOT}/rtl/include", "--top-module", "tb_sx_itr_map",
-           "--Mdir", os.path.join(out, "obj"), "-o", "sim",
+           f"-GROWS={rows}", "--Mdir", os.path.join(out, "obj"), "-o", "sim",
            os.path.join(ROOT, "rtl", "sx_itr_map.v"), os.path.join(HERE, "tb_sx_itr_map.sv")]
     os.makedirs(os.path.join(out, "obj"), exist_ok=True)
     res = subprocess.run(cmd, capture_output=True, text=True)
@@ -79,8 +83,9 @@ class Superframe:
     2039 at last and the decision at end."""
 
     def __init__(self, errors, set_id, base, start, ok=1, bypass=0, last=None, end=None,
-                 load="nominal"):
+                 load="nominal", rows=ref.ROWS):
         self.errors = errors
+        self.rows = rows
         self.load = load
         self.set_id = set_id
         self.base = base
@@ -95,7 +100,7 @@ class Superframe:
         # aln_rx is sampled SX_ALN_RX_LAT edges after line_rx, ilv_sf_start one later
         t0 = self.start - ALN_LAT - 1
         return ref.port_schedule(t0, self.last - ALN_LAT, self.end - ALN_LAT, iterations,
-                                 engines)
+                                 engines, self.rows)
 
     def flush_cycle(self):
         t0 = self.start - ALN_LAT - 1
@@ -131,15 +136,16 @@ def burst_errors(rows):
     return errors
 
 
-def scenario(name, iterations, engines):
+def scenario(name, iterations, engines, rows):
     rng = np.random.default_rng({"ber": 11, "flush": 12, "bank": 13, "burst": 14,
-                                 "late": 15, "wide": 16, "heavy": 17, "linestop": 18}[name])
+                                 "late": 15, "wide": 16, "heavy": 17, "linestop": 18,
+                                 "small": 19}[name])
     sfs = []
     if name in ("ber", "wide"):
         count = 4 if name == "ber" else 2
         for k in range(count):
-            sfs.append(Superframe(ref.random_errors(rng, 1e-3), k % 2, (16 * k) % 48,
-                                  FIRST_START + SF_PITCH * k))
+            sfs.append(Superframe(ref.random_errors(rng, 1e-3, rows), k % 2, (16 * k) % 48,
+                                  FIRST_START + SF_PITCH * k, rows=rows))
     elif name == "flush":
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 0, FIRST_START, ok=0))
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 16, FIRST_START + SF_PITCH,
@@ -187,7 +193,19 @@ def scenario(name, iterations, engines):
                               end=start + 4601))
         start = sfs[-1].end + 1
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 16, start))
-    end = max(max(sf.done, sf.end) for sf in sfs) + 2 * iterations * ref.half_cycles(engines) + 400
+    elif name == "small":
+        # Reduced layout: clean, light and heavy load, then a late decision
+        half = ref.half_cycles(engines, rows)
+        for k, ber in enumerate((0.0, 1e-3, 4e-3)):
+            sfs.append(Superframe(ref.random_errors(rng, ber, rows), k % 2, (16 * k) % 48,
+                                  FIRST_START + SF_PITCH * k, load="reduced", rows=rows))
+        left = 3 * half + 60
+        start = FIRST_START + 3 * SF_PITCH
+        end = start - ALN_LAT - 1 + ref.RX_DEADLINE - left - ref.RX_START_LAT + ALN_LAT
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3, rows), 1, 0, start, end=end,
+                              load="reduced", rows=rows))
+    end = max(max(sf.done, sf.end) for sf in sfs) + \
+        2 * iterations * ref.half_cycles(engines, rows) + 400
     return sfs, end
 
 
@@ -199,7 +217,7 @@ def write_case(case_dir, sfs, end):
             f.write(f"{sf.set_id} {sf.base} {sf.bypass} {sf.ok} {sf.start} {sf.last} "
                     f"{sf.end} {sf.done}\n")
     for k, sf in enumerate(sfs):
-        hor, slp = ref.syndromes(sf.errors)
+        hor, slp = ref.syndromes(sf.errors, sf.rows)
         with open(os.path.join(case_dir, f"syn_{k}.hex"), "w") as f:
             f.write("".join(f"{v:08x}\n" for v in hor + slp))
 
@@ -268,29 +286,31 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
             continue
         halves, scan_runs = plans[k]
         tally.check(f"{label} decoded once", decs[k] == 1, f"{decs[k]}")
-        got_syn = [syns[k].get(i, -1) for i in range(1024)]
+        rows = sf.rows
+        got_syn = [syns[k].get(i, -1) for i in range(2 * rows)]
 
         # Every applied flip reached the data and both syndromes
         residual = set(sf.errors)
         for (w, b, c), n in flips[k].items():
             if n % 2:
-                residual ^= {ref.array_bit(w, b)}
-        hor, slp = ref.syndromes(residual)
+                residual ^= {ref.array_bit(w, b, rows)}
+        hor, slp = ref.syndromes(residual, rows)
         tally.check(f"{label} syndromes match data", got_syn == hor + slp)
         if k in scans:
-            nonzero = (sum(1 for v in got_syn[:512] if v), sum(1 for v in got_syn[512:] if v))
+            nonzero = (sum(1 for v in got_syn[:rows] if v), sum(1 for v in got_syn[rows:] if v))
             tally.check(f"{label} scan counts stored words", scans[k] == nonzero,
                         f"{scans[k]} {nonzero}")
         expect_skips = 2 * iterations - halves + (0 if scan_runs else 1)
         tally.check(f"{label} skipped steps", skips[k] == expect_skips,
                     f"{skips[k]} expected {expect_skips}")
-        if sf.load == "burst" or (sf.load == "heavy" and drops[k]):
+        # A reduced layout has 2 * rows / 32 flip queues, so heavy load refuses
+        if sf.load == "burst" or (sf.load in ("heavy", "reduced") and drops[k]):
             if sf.load == "burst":
                 tally.check(f"{label} refusals counted", drops[k] > 0, f"{drops[k]}")
             print(f"  {label}: {sum(flips[k].values())} flips, {drops[k]} refused, "
                   f"scan {scans.get(k)}")
             continue
-        syn, exp_flips, scan, _ = ref.run_schedule(sf.errors, iterations, halves)
+        syn, exp_flips, scan, _ = ref.run_schedule(sf.errors, iterations, halves, rows)
         tally.check(f"{label} no refusal", drops[k] == 0, f"{drops[k]}")
         tally.check(f"{label} final syndromes", got_syn == syn[0] + syn[1],
                     f"{sum(1 for a, b in zip(got_syn, syn[0] + syn[1]) if a != b)} differ")
@@ -309,25 +329,31 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
 # -----------------------------------------------------------------------------
 
 SCENARIOS = {
-    (4, 4): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop"],
-    (6, 8): ["wide", "bank", "burst"],
-    (3, 3): ["wide"],
+    (4, 4, 512): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop"],
+    (6, 8, 512): ["wide", "bank", "burst"],
+    (3, 3, 512): ["wide"],
+    (4, 4, 64): ["small"],
+    (2, 8, 32): ["small"],
 }
 DEFAULT_PAIRS = "4,4;6,8"
 
+# The shipped row count and two reduced layouts
+MAP_ROWS = (512, 64, 32)
+
 
 def run_pair(pair, names, build_root):
-    """Build one parameter pair and run its scenarios, returning the check results."""
-    iterations, engines = pair
+    """Build one parameter set and run its scenarios, returning the check results."""
+    iterations, engines, rows = pair
     tally = Tally()
-    sim = build(iterations, engines, build_root)
-    tally.check(f"build i{iterations} e{engines}", sim is not None)
+    sim = build(iterations, engines, rows, build_root)
+    tag_pair = pair_dir(iterations, engines, rows).replace("_", "")
+    tally.check(f"build {tag_pair}", sim is not None)
     if sim is None:
         return tally
     for name in names:
-        tag = f"i{iterations}e{engines}-{name}"
-        case_dir = os.path.join(build_root, f"i{iterations}_e{engines}", name)
-        sfs, end = scenario(name, iterations, engines)
+        tag = f"{tag_pair}-{name}"
+        case_dir = os.path.join(build_root, pair_dir(iterations, engines, rows), name)
+        sfs, end = scenario(name, iterations, engines, rows)
         write_case(case_dir, sfs, end)
         res = subprocess.run([sim, f"+case={case_dir}"], capture_output=True, text=True,
                              timeout=300)
@@ -347,18 +373,21 @@ def main():
 
     # Reciprocal of 239 used by the data-address map, then the map exhaustively
     tally.check("reciprocal 239", all(((n * 4388) >> 20) == n // 239 for n in range(3824)))
-    pairs = [p for p in SCENARIOS
-             if args.pairs == "all" or f"{p[0]},{p[1]}" in args.pairs.split(";")]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + 1) as pool:
-        map_job = pool.submit(build_map, args.build)
+    def key(p):
+        return f"{p[0]},{p[1]}" + ("" if p[2] == ref.ROWS else f",{p[2]}")
+
+    pairs = [p for p in SCENARIOS if args.pairs == "all" or key(p) in args.pairs.split(";")]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + len(MAP_ROWS)) as pool:
+        map_jobs = {rows: pool.submit(build_map, args.build, rows) for rows in MAP_ROWS}
         jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build) for p in pairs]
-        map_sim = map_job.result()
-        tally.check("build map", map_sim is not None)
-        if map_sim is not None:
-            res = subprocess.run([map_sim], capture_output=True, text=True, timeout=120)
-            tally.check("map exhaustive",
-                        res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
-                        res.stdout[-2000:])
+        for rows, map_job in map_jobs.items():
+            map_sim = map_job.result()
+            tally.check(f"build map {rows} rows", map_sim is not None)
+            if map_sim is not None:
+                res = subprocess.run([map_sim], capture_output=True, text=True, timeout=120)
+                tally.check(f"map exhaustive {rows} rows",
+                            res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
+                            res.stdout[-2000:])
         for job in jobs:
             result = job.result()
             tally.passed += result.passed

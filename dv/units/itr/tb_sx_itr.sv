@@ -4,7 +4,8 @@
 
 module tb_sx_itr #(
     parameter ITERATIONS  = 4,
-    parameter DEC_ENGINES = 4
+    parameter DEC_ENGINES = 4,
+    parameter ROWS        = 512
 );
 
   `include "sx_geom.vh"
@@ -60,7 +61,8 @@ module tb_sx_itr #(
 
   sx_itr #(
       .ITERATIONS (ITERATIONS),
-      .DEC_ENGINES(DEC_ENGINES)
+      .DEC_ENGINES(DEC_ENGINES),
+      .ROWS       (ROWS)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -195,9 +197,9 @@ module tb_sx_itr #(
         syn_done     <= 1'b1;
         syn_done_set <= ev_set[k][0];
         $readmemh($sformatf("%s/syn_%0d.hex", case_dir, k), syn_file);
-        for (int r = 0; r < 512; r++) begin
+        for (int r = 0; r < ROWS; r++) begin
           mem[ev_set[k]][0][r] = syn_file[r];
-          mem[ev_set[k]][1][r] = syn_file[512+r];
+          mem[ev_set[k]][1][r] = syn_file[ROWS+r];
         end
         owner[ev_set[k]] = k;
       end
@@ -341,8 +343,8 @@ module tb_sx_itr #(
       if (itr_decoded) begin
         $fdisplay(out_fd, "DEC %0d %0d", owner[itr_set], cyc);
         for (int c = 0; c < 2; c++)
-        for (int r = 0; r < 512; r++)
-        $fdisplay(out_fd, "SYN %0d %0d %08x", owner[itr_set], 512 * c + r, mem[itr_set][c][r]);
+        for (int r = 0; r < ROWS; r++)
+        $fdisplay(out_fd, "SYN %0d %0d %08x", owner[itr_set], ROWS * c + r, mem[itr_set][c][r]);
       end
     end
   end

@@ -2,7 +2,9 @@
 // tb_sx_itr_map.sv : exhaustive check of the correction map
 // =============================================================================
 
-module tb_sx_itr_map;
+module tb_sx_itr_map #(
+    parameter ROWS = 512
+);
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -19,7 +21,9 @@ module tb_sx_itr_map;
   wire  [ 7:0] map_out_bit;
   wire  [ 4:0] map_out_queue;
 
-  sx_itr_map dut (
+  sx_itr_map #(
+      .ROWS(ROWS)
+  ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .map_in_valid     (map_in_valid),
@@ -40,16 +44,20 @@ module tb_sx_itr_map;
   // Expected values from the code definition, with plain division
   // ===========================================================================
 
+  // With fewer rows, the sub-blocks wrap modulo ROWS / 32 and bit k of a field
+  // in transmission order is row k mod ROWS of column k / ROWS
+  localparam SBLKS = ROWS / 32;
+
   function automatic int mod(int a, int m);
     return ((a % m) + m) % m;
   endfunction
 
   function automatic int slope_row(int i, int j);
-    return 32 * mod(i / 32 - j / 64, 16) + mod(i - j - 1, 32);
+    return 32 * mod(i / 32 - j / 64, SBLKS) + mod(i - j - 1, 32);
   endfunction
 
   function automatic int hor_row(int r, int j);
-    return 32 * mod(r / 32 + j / 64, 16) + mod(r % 32 + j + 1, 32);
+    return 32 * mod(r / 32 + j / 64, SBLKS) + mod(r % 32 + j + 1, 32);
   endfunction
 
   typedef struct {
@@ -60,20 +68,22 @@ module tb_sx_itr_map;
 
   function automatic expect_t expected(int code, int row, int col);
     expect_t e;
-    int i, n, r, f, h;
+    int i, k, n, r, f, h;
     i = (code == 0) ? row : hor_row(row, col);
     e.cross_row = (code == 0) ? slope_row(i, col) : i;
     if (col >= 64) begin
-      n = 4 * (1019 - col) + i / 128;
+      k = ROWS * (1019 - col) + i;
+      n = k / 128;
       r = n / 239;
       h = 255 * r + (n - 239 * r);
     end else begin
-      r = (63 - col) / 4;
-      f = 4 * ((63 - col) % 4) + i / 128;
+      k = ROWS * (63 - col) + i;
+      r = k / 128 / 16;
+      f = k / 128 % 16;
       h = 255 * r + 239 + f;
     end
     e.word   = h / 2;
-    e.bitpos = 255 - 128 * (h % 2) - (i % 128);
+    e.bitpos = 255 - 128 * (h % 2) - (k % 128);
     return e;
   endfunction
 
@@ -81,7 +91,7 @@ module tb_sx_itr_map;
   // Sweep
   // ===========================================================================
 
-  localparam TOTAL = 2 * 512 * 1020;
+  localparam TOTAL = 2 * ROWS * 1020;
 
   int passed = 0;
   int failed = 0;
@@ -104,8 +114,8 @@ module tb_sx_itr_map;
     if (rst_n) begin
       if (index < TOTAL) begin
         int code, row, col;
-        code = index / (512 * 1020);
-        row  = (index / 1020) % 512;
+        code = index / (ROWS * 1020);
+        row  = (index / 1020) % ROWS;
         col  = index % 1020;
         map_in_valid <= 1'b1;
         map_in_code  <= code[0];
