@@ -3,7 +3,8 @@
 // =============================================================================
 
 module sx_dat #(
-    parameter NF = 12
+    parameter NF   = 12,
+    parameter ROWS = 512
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -48,6 +49,9 @@ module sx_dat #(
   localparam DLY_DELAY = SX_DAT_DELAY - READ_STAGES - 1;
   localparam CTL_W = 3;
 
+  // Superframe of ROWS codeword rows, ROWS / 32 OTU rows of 255 half-words
+  localparam SF_WORDS = (ROWS / SX_SBLK_ROWS * SX_OTU_ROW_HALVES + 1) / 2;
+
   // Flip lanes and queues
   localparam SF_WORD_W = SX_SF_WORD_W;
   localparam BIT_W = 8;
@@ -57,6 +61,24 @@ module sx_dat #(
   localparam RANK_W = 3;
   localparam LEVEL_W = 4;
   localparam ENTRY_W = PAIR_W + ROW_W + BIT_W + 1;
+
+  // ===========================================================================
+  // Elaboration check
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam DAT_ILLEGAL = (ROWS < SX_SBLK_ROWS) || (ROWS > SX_ROWS) ||
+      (ROWS != (1 << $clog2(ROWS)));
+  // verilog_format: on
+
+  generate
+    if (DAT_ILLEGAL) begin : g_illegal
+`ifdef VERILATOR
+      initial $error("sx_dat: ROWS must be a power of two from 32 to 512");
+`endif
+      sx_dat_illegal_rows u_illegal ();
+    end
+  endgenerate
 
   // ===========================================================================
   // Input stage and write address
@@ -89,7 +111,9 @@ module sx_dat #(
     end
   end
 
-  sx_dat_ptr u_wr_ptr (
+  sx_dat_ptr #(
+      .SF_WORDS(SF_WORDS)
+  ) u_wr_ptr (
       .clk      (clk),
       .rst_n    (rst_n),
       .ptr_valid(dat_in_valid_q0),
@@ -142,7 +166,9 @@ module sx_dat #(
       .dly_out({dat_rd_sfs_q0, dat_rd_sof_q0, dat_rd_valid_q0})
   );
 
-  sx_dat_ptr u_rd_ptr (
+  sx_dat_ptr #(
+      .SF_WORDS(SF_WORDS)
+  ) u_rd_ptr (
       .clk      (clk),
       .rst_n    (rst_n),
       .ptr_valid(dat_rd_valid_q0),

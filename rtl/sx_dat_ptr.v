@@ -2,7 +2,9 @@
 // sx_dat_ptr.v : data buffer address sequence
 // =============================================================================
 
-module sx_dat_ptr (
+module sx_dat_ptr #(
+    parameter SF_WORDS = 2040
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        ptr_valid,
@@ -19,7 +21,7 @@ module sx_dat_ptr (
   localparam COUNT_W = SX_SF_WORD_W;
   localparam integer PAIR_LAST = SX_DAT_PAIRS - 1;
   localparam integer OFFSET_LAST = SX_DAT_PAIR_WORDS - 1;
-  localparam integer WORD_LAST = SX_SF_WORDS - 1;
+  localparam integer WORD_LAST = SF_WORDS - 1;
 
   reg  [  ADDR_W-1:0] ptr_next_q;
   reg                 ptr_in_sf_q;
