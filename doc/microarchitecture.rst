@@ -250,6 +250,30 @@ flush point. itr_decoded pulses at the end of every schedule, and
 itr_scan_valid with it when the scan ran. itr_drop_cnt is registered two
 cycles after the admission decision.
 
+7.2 Reduced row count
+---------------------
+
+sx_itr and sx_dat take the parameter ROWS (default 512) for formal proofs
+and reduced layouts. It must be a power of two from 32 to 512, and any other
+value stops elaboration. The read cycles of a half-iteration
+(⌈ROWS/DEC_ENGINES⌉) and so SX_HALF and the budget check, the two read
+blocks of ROWS/2 rows, the ROWS/16 scan reads, the superframe length of the
+data buffer pointer and the pair skips of the latency check follow ROWS.
+Row fields keep their 9 bits and there are still 32 flip queues, so the
+ports do not change. At 512 rows the elaborated cells are those of the
+fixed design.
+
+Below 512 rows the layout is reduced as follows. The sub-block difference
+of the slope map is taken modulo ROWS/32. Bit k of the information field
+in transmission order is row k mod ROWS of column 1019 − ⌊k/ROWS⌋, and bit
+k of the FEC fields is row k mod ROWS of column 63 − ⌊k/ROWS⌋, so a
+superframe holds ROWS/32 OTU rows of 255 half-words (255 words at 64 rows,
+128 words at 32 rows with the last half-word unused). At 512 rows these
+rules are those of the code definition. A reduced superframe spans fewer
+pairs of the data buffer and uses only 4 (64 rows) or 2 (32 rows) of the
+32 flip queues, so it refuses corrections at error loads that the full
+layout takes without refusal.
+
 8 sx_dat
 ========
 
