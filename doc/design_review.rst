@@ -132,3 +132,22 @@ test within one.
      - ``tb-rxc-gaps-sfgap`` (150 idle cycles after the first word of
        every superframe), and the sx_dat assertion that a flip never loses
        its port to a live write or a read-out.
+   * - S5
+     - The line stops after the last word of a superframe for more than
+       2^14 cycles and resumes in frame. The 14-bit deadline time wraps, so
+       the late decision makes the set pending with time apparently left,
+       and the schedule places its flips in words of a later superframe. A
+       superframe whose decision never arrives is neither decoded nor
+       counted as flushed.
+     - serious
+     - Each set has a saturating down-counter loaded at the superframe
+       start. A superframe still undecided at the flush point is flushed
+       and its decision ignored. A schedule starts at the later of a fixed
+       tail after the last word and a fixed latency after the decision, and
+       the half-iterations and the scan that fit are decided once at its
+       start.
+     - ``tb-top-linestop-3000``, ``-17000``, ``-40000`` and ``-limits``,
+       the same ``tb-rxc-linestop-*`` targets, ``test-itr`` (late and
+       line-stop cases) and the assertions of ``sx_itr_deadline_chk`` (no
+       step runs past the deadline of its set, and no superframe is both
+       flushed and decoded).
