@@ -227,13 +227,13 @@ first half-iteration starts         tS
 The open superframe is flushed at the flush point when it is still
 undecided, which is where its counter reads 1 or less. The flush point is
 the deadline itself, because the decision reaches sx_itr SX_ALN_RX_LAT
-edges after tE. itr_flushed pulses
-once, the superframe is closed as not ok and a later aln_rx_sf_end for it is
-ignored. A decision that meets the flush point in one cycle loses to it.
-syn_done always comes before the tail ends (97 cycles after the last word
-at 100 % valid against 156), so the start never waits for it, and an
-assertion checks it. The set is still required to be final, so a late
-syn_done would delay the start and never decode partial syndromes.
+edges after tE. itr_flushed pulses once, the superframe is closed as not ok
+and a later aln_rx_sf_end for it is ignored. A decision that meets the
+flush point in one cycle loses to it. syn_done always comes before the tail
+ends (97 cycles after the last word at 100 % valid, against 156), so the
+start never waits for it, and an assertion checks it. The set is still
+required to be final, so a late syn_done would delay the start rather than
+decode partial syndromes.
 
 At the pick the counter reads L + 2, and n and the scan are decided once
 there against the constants k·SX_HALF + 2 and k·SX_HALF + SX_SCAN_CYCLES +
