@@ -146,5 +146,4 @@ test within one.
      - ``test-enc-late`` (the pause above, spans of SX_TX_LATE_SPAN and
        SX_TX_LATE_SPAN + 1, a late superframe with FEC off, a FEC-off
        superframe before a late one on its page), ``test-csr``
-       (tx_late_timing) and the top-level tests ``tb-top-txlate*`` (names
-       to be confirmed).
+       (tx_late_timing) and the top-level test ``tb-top-txlate``.

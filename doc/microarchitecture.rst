@@ -288,7 +288,11 @@ rotating sub-block register, at most 512 cycles a superframe), P = pH +
 MH·q, two parity pages written by row and read by column, a circular delay
 buffer of 4,096 words in eight pairs of 256-word single-port macros with
 the same even and odd interleave and write buffer as sx_dat, and the FEC
-mux. Every word leaves exactly SX_ENC_DELAY cycles after it enters.
+mux. Every word leaves exactly SX_ENC_DELAY cycles after it enters. Each
+of the 32 remainder lanes is read from its own copy of the read sequence
+and its own request register, because one request shared by all lanes is
+merged by synthesis into a single read-enable flop per set with more than a
+thousand loads.
 
 10 sx_csr
 =========

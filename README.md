@@ -149,15 +149,17 @@ counts no wire capacitance, so it is optimistic.
 | sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 |
 | sx_dat | 387,361 | −2,579 | +413 |
-| sx_enc | 570,264 | −5,661 | not run |
+| sx_enc | 571,662 | +532 | +427 |
 | sx_aln_rx | 9,258 | −4,200 | +275 |
 | sx_aln_tx | 442 | +1,208 | +1,285 |
 | sx_csr | 3,013 | +570 | +586 |
 
 Every negative figure as mapped is a register output or gate driving
 hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
-1,828 ps on its own output). The sx_enc figure is set by a
-read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
+1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
+remainder lanes of its sx_syn shared one read request, which Yosys merged
+into one read-enable flop per set with 1,248 loads. Each lane now has its
+own request register.
 The sx_dat figure after repair was taken with the commands of
 `syn/repair.sh` before they were placed there.
 
@@ -166,11 +168,9 @@ The sx_dat figure after repair was taken with the commands of
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat,
-   sx_enc and sx_aln_rx (see the synthesis table). After repair_design the
-   measured units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
-   has no repaired figure yet, and the sx_enc path through the merged sx_syn
-   read-request flop is not fixed.
+1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat and
+   sx_aln_rx (see the synthesis table). After repair_design the measured
+   units meet 1,875 ps, but that step counts no wire capacitance.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
    tree was measured.
