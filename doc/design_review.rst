@@ -146,8 +146,7 @@ test within one.
      - ``test-enc-late`` (the pause above, spans of SX_TX_LATE_SPAN and
        SX_TX_LATE_SPAN + 1, a late superframe with FEC off, a FEC-off
        superframe before a late one on its page), ``test-csr``
-       (tx_late_timing) and the top-level tests ``tb-top-txlate*`` (names
-       to be confirmed).
+       (tx_late_timing) and the top-level test ``tb-top-txlate``.
    * - S5
      - The line stops after the last word of a superframe for more than
        2^14 cycles and resumes in frame. The 14-bit deadline time wraps, so
