@@ -150,7 +150,14 @@ module sx_dat_chk #(
     input logic [   NF-1:0] itr_flip_valid,
     input logic [NF*11-1:0] itr_flip_word,
     input logic [ 32*4-1:0] dat_fq_level,
-    input logic [     31:0] dat_done_valid
+    input logic [     31:0] dat_done_valid,
+    input logic             dat_sf_start,
+    input logic [      5:0] dat_sf_base,
+    input logic [     12:0] dat_wr_addr,
+    input logic [      5:0] itr_flip_base,
+    input logic [     31:0] dat_fq_rd_req,
+    input logic [ 32*6-1:0] dat_fq_rd_pair,
+    input logic [ 32*6-1:0] dat_fq_rd_row
 );
 
   `include "sx_geom.vh"
@@ -288,6 +295,134 @@ module sx_dat_chk #(
     $error("a_flip_unexpected");
   end
 
+  // ---------------------------------------------------------------------------
+  // Flips land on live words of their own superframe
+  // ---------------------------------------------------------------------------
+
+  localparam int LAND_STAGES = 2;
+
+  int unsigned live_due       [QUEUES][$];
+  int unsigned live_base      [3];
+  logic        [2:0] live_base_valid;
+  logic        live_foreign;
+  logic        live_dead_push;
+  logic        live_order;
+  logic        live_dead_land;
+  int unsigned live_address;
+  logic        [LAND_STAGES-1:0] land_valid;
+  int unsigned live_pushed = 0;
+  int unsigned live_landed = 0;
+  int unsigned land_address [LAND_STAGES];
+
+  // Written and not yet read: from the read pointer up to the write pointer
+  function automatic logic live(input int unsigned address);
+    int unsigned distance;
+    int unsigned span;
+    distance = (address + SX_DAT_WORDS - int'(dat_rd_addr)) % SX_DAT_WORDS;
+    span     = (int'(dat_wr_addr) + SX_DAT_WORDS - int'(dat_rd_addr)) % SX_DAT_WORDS;
+    return distance < span;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    int unsigned word;
+    int unsigned address;
+    int          queue;
+    logic        known;
+    if (!rst_n) begin
+      for (int q = 0; q < QUEUES; q++) live_due[q].delete();
+      live_base_valid <= '0;
+      live_foreign    <= 1'b0;
+      live_dead_push  <= 1'b0;
+      live_order      <= 1'b0;
+      live_dead_land  <= 1'b0;
+      land_valid      <= '0;
+    end else begin
+      live_foreign   <= 1'b0;
+      live_dead_push <= 1'b0;
+      live_order     <= 1'b0;
+      live_dead_land <= 1'b0;
+
+      // Bases of the superframes that can still be in the buffer
+      if (dat_sf_start) begin
+        live_base[0]    <= int'(dat_sf_base);
+        live_base[1]    <= live_base[0];
+        live_base[2]    <= live_base[1];
+        live_base_valid <= {live_base_valid[1:0], 1'b1};
+      end
+
+      // Pushed flips, at word base * 128 + word
+      for (int lane = 0; lane < NF; lane++) begin
+        if (itr_flip_valid[lane]) begin
+          word  = int'(itr_flip_word[lane*11+:11]);
+          known = 1'b0;
+          for (int index = 0; index < 3; index++)
+            if (live_base_valid[index] && live_base[index] == int'(itr_flip_base)) known = 1'b1;
+          address = (int'(itr_flip_base) * SX_DAT_PAIR_WORDS + word) % SX_DAT_WORDS;
+          if (!known || word >= SX_SF_WORDS) live_foreign <= 1'b1;
+          if (!live(address)) begin
+            live_dead_push <= 1'b1;
+            live_address   <= address;
+          end
+          queue = 2 * int'(word / SX_DAT_PAIR_WORDS) + int'(word % 2);
+          live_due[queue].push_back(address);
+          live_pushed++;
+        end
+      end
+
+      // Flip reads leave each queue in order and write two edges later
+      land_valid <= land_valid << 1;
+      for (int s = 1; s < LAND_STAGES; s++) land_address[s] <= land_address[s-1];
+      for (int q = 0; q < QUEUES; q++) begin
+        if (dat_fq_rd_req[q]) begin
+          address = int'(dat_fq_rd_pair[q*6+:6]) * SX_DAT_PAIR_WORDS +
+              2 * int'(dat_fq_rd_row[q*6+:6]) + (q % 2);
+          if (live_due[q].size() == 0 || live_due[q][0] != address) live_order <= 1'b1;
+          if (live_due[q].size() != 0) void'(live_due[q].pop_front());
+          land_valid[0]   <= 1'b1;
+          land_address[0] <= address;
+        end
+      end
+      if (land_valid[LAND_STAGES-1]) live_landed++;
+      if (land_valid[LAND_STAGES-1] && !live(land_address[LAND_STAGES-1])) begin
+        live_dead_land <= 1'b1;
+        live_address   <= land_address[LAND_STAGES-1];
+      end
+    end
+  end
+
+  final begin
+    $display("DAT_CHK live flips pushed=%0d landed=%0d", live_pushed, live_landed);
+  end
+
+  a_flip_own_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_foreign)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_own_pairs: flip base or word outside a superframe in the buffer");
+  end
+
+  a_flip_pushed_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_dead_push)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_pushed_live: address %0d not between read %0d and write pointers",
+           live_address, dat_rd_addr);
+  end
+
+  a_flip_queue_address :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_order)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_queue_address: flip read of an address that was not pushed next");
+  end
+
+  a_flip_lands_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !live_dead_land)
+  else begin
+    sx_dat_chk_pkg::failures++;
+    $error("a_flip_lands_live: flip lands on address %0d outside the live words", live_address);
+  end
+
 endmodule
 
 // =============================================================================
@@ -311,7 +446,14 @@ bind sx_dat sx_dat_chk #(
     .itr_flip_valid (itr_flip_valid),
     .itr_flip_word  (itr_flip_word),
     .dat_fq_level   (dat_fq_level),
-    .dat_done_valid (dat_done_valid)
+    .dat_done_valid (dat_done_valid),
+    .dat_sf_start   (dat_sf_start),
+    .dat_sf_base    (dat_sf_base),
+    .dat_wr_addr    (dat_wr_addr),
+    .itr_flip_base  (itr_flip_base),
+    .dat_fq_rd_req  (dat_fq_rd_req),
+    .dat_fq_rd_pair (dat_fq_rd_pair),
+    .dat_fq_rd_row  (dat_fq_rd_row)
 );
 
 bind sx_dat_fq sx_dat_fq_chk u_sx_dat_fq_chk (

@@ -19,19 +19,38 @@ module sx_rxc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $past(ilv_sf_start) == dat_sf_start)
   else $error("sx_rxc: data buffer start is not one cycle after the interleaver start");
 
-  // Output valid is input valid delayed, once the delay line holds only
-  // words sampled after reset
-  int unsigned since_reset;
+  // ---------------------------------------------------------------------------
+  // Output valid is input valid delayed
+  // ---------------------------------------------------------------------------
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_reset <= 0;
-    else if (since_reset < SX_DAT_DELAY) since_reset <= since_reset + 1;
+  // The core has no reset synchronizer, so inputs count from the first edge
+  // with rst_n high. The ring is cleared in reset, so the first
+  // SX_DAT_DELAY edges are checked as quiet.
+  localparam int RING   = 8192;
+  localparam int RING_W = 13;
+
+  logic [RING-1:0]   valid_ring;
+  logic [RING_W-1:0] ring_ptr;
+  logic [RING_W-1:0] ring_tap;
+
+  assign ring_tap = ring_ptr - RING_W'(SX_DAT_DELAY);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_ring <= '0;
+      ring_ptr   <= '0;
+    end else begin
+      valid_ring[ring_ptr] <= aln_rx_valid;
+      ring_ptr             <= ring_ptr + 1'b1;
+    end
   end
 
   a_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   since_reset >= SX_DAT_DELAY |-> sys_rx_valid == $past(aln_rx_valid, SX_DAT_DELAY))
-  else $error("sx_rxc: output valid differs from input valid delayed");
+  assert property (@(posedge clk) disable iff (!rst_n) sys_rx_valid == valid_ring[ring_tap])
+  else $error("sx_rxc: output valid differs from input valid delayed by %0d", SX_DAT_DELAY);
+
+  c_valid_delayed :
+  cover property (@(posedge clk) disable iff (!rst_n) sys_rx_valid && valid_ring[ring_tap]);
 
 endmodule
 
