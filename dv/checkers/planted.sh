@@ -76,5 +76,5 @@ status=0
 make -C "${copy}" TB_JOBS=2 "${target}" || status=$?
 log=${copy}/build/tb/logs/${target}.log
 echo "planted.sh: ${fault} ${target} exit ${status}"
-grep -o '\[[0-9]*\] %Error: [^:]*: Assertion failed in [^:]*: [^ ]*' "${log}" | sed 's/^\[[0-9]*\] //' |
+grep -o 'Assertion failed in [^:]*' "${log}" |
   sort | uniq -c | sort -rn | head -n 20 || true

@@ -132,7 +132,6 @@ module sx_rxc_inv_chk #(
   logic [SETTLE-1:0] boundary_q;
   logic              capture_now;
   logic              compare_now;
-  logic              compare_done;
   logic              running;
   logic              run_set;
   logic [       5:0] run_base;
@@ -143,7 +142,6 @@ module sx_rxc_inv_chk #(
       busy_q       <= 1'b0;
       start_q      <= '0;
       boundary_q   <= '0;
-      compare_done <= 1'b0;
       running      <= 1'b0;
       run_set      <= 1'b0;
       run_base     <= '0;
@@ -153,7 +151,6 @@ module sx_rxc_inv_chk #(
       busy_q       <= sched_busy;
       start_q      <= {start_q[SETTLE-2:0], sched_busy && !busy_q};
       boundary_q   <= {boundary_q[SETTLE-2:0], half_end};
-      compare_done <= compare_now;
       if (sched_busy && !busy_q) begin
         running  <= 1'b1;
         run_set  <= itr_set;
@@ -202,6 +199,19 @@ module sx_rxc_inv_chk #(
   int unsigned      seen_writebacks = 0;
   int unsigned      seen_refused = 0;
 
+  logic             boundary_missing;
+  string            boundary_note;
+
+  function automatic void clear_due();
+    foreach (wb_due[code, index]) wb_due[code][index] = 1'b0;
+    foreach (queue_due[queue]) queue_due[queue] = 0;
+    for (int index = 0; index < BANKS; index++) cross_due[index].delete();
+    flipped.delete();
+    wb_due_count    = 0;
+    queue_due_total = 0;
+    cross_due_total = 0;
+  endfunction
+
   // Refused corrections are counted a cycle after they leave admission
   logic       [4:0] refused_count;
   logic       [4:0] refused_count_q;
@@ -224,16 +234,9 @@ module sx_rxc_inv_chk #(
     update_t update;
 
     if (!rst_n) begin
-      foreach (delta[code, index]) begin
-        delta[code][index]  = '0;
-        wb_due[code][index] = 1'b0;
-      end
-      foreach (queue_due[queue]) queue_due[queue] = 0;
-      for (int index = 0; index < BANKS; index++) cross_due[index].delete();
-      flipped.delete();
-      wb_due_count    = 0;
-      queue_due_total = 0;
-      cross_due_total = 0;
+      foreach (delta[code, index]) delta[code][index] = '0;
+      clear_due();
+      boundary_missing   <= 1'b0;
       flip_foreign       <= 1'b0;
       flip_twice         <= 1'b0;
       flip_not_admitted  <= 1'b0;
@@ -256,14 +259,23 @@ module sx_rxc_inv_chk #(
       refused_applied    <= (adm_refused & (adm_valid | itr_flip_valid)) != '0;
       refused_count_q    <= refused_count;
 
+      // Next half-iteration. What is still due is reported once and dropped,
+      // so that every boundary reports only its own misses.
+      boundary_missing <= 1'b0;
+      if (compare_now) begin
+        if (queue_due_total != 0 || cross_due_total != 0 || wb_due_count != 0) begin
+          boundary_missing <= 1'b1;
+          boundary_note = $sformatf("%0d flips, %0d cross updates and %0d write-backs",
+                                    queue_due_total, cross_due_total, wb_due_count);
+        end
+        clear_due();
+      end
+
       // New schedule
       if (capture_now) begin
         foreach (delta[code, index]) delta[code][index] = '0;
-        flipped.delete();
+        clear_due();
       end
-
-      // Next half-iteration
-      if (compare_now) flipped.delete();
 
       // Flips asked of the data buffer
       if (itr_flip_valid != '0 || adm_valid != '0) begin
@@ -492,10 +504,8 @@ module sx_rxc_inv_chk #(
 
   // Everything admitted in a half-iteration has been applied by its end
   a_boundary_applied :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      compare_done |-> queue_due_total == 0 && cross_due_total == 0 && wb_due_count == 0)
-  else $error("exactly once: at the boundary %0d flips, %0d cross updates and %0d write-backs are missing",
-              queue_due_total, cross_due_total, wb_due_count);
+  assert property (@(posedge clk) disable iff (!rst_n) !boundary_missing)
+  else $error("exactly once: at the boundary %s are missing", boundary_note);
 
   a_refused_untouched :
   assert property (@(posedge clk) disable iff (!rst_n) !refused_applied)
