@@ -310,8 +310,6 @@ module sx_dat_chk #(
   logic        live_dead_land;
   int unsigned live_address;
   logic        [LAND_STAGES-1:0] land_valid;
-  int unsigned live_pushed = 0;
-  int unsigned live_landed = 0;
   int unsigned land_address [LAND_STAGES];
 
   // Written and not yet read: from the read pointer up to the write pointer
@@ -365,7 +363,6 @@ module sx_dat_chk #(
           end
           queue = 2 * int'(word / SX_DAT_PAIR_WORDS) + int'(word % 2);
           live_due[queue].push_back(address);
-          live_pushed++;
         end
       end
 
@@ -382,16 +379,11 @@ module sx_dat_chk #(
           land_address[0] <= address;
         end
       end
-      if (land_valid[LAND_STAGES-1]) live_landed++;
       if (land_valid[LAND_STAGES-1] && !live(land_address[LAND_STAGES-1])) begin
         live_dead_land <= 1'b1;
         live_address   <= land_address[LAND_STAGES-1];
       end
     end
-  end
-
-  final begin
-    $display("DAT_CHK live flips pushed=%0d landed=%0d", live_pushed, live_landed);
   end
 
   a_flip_own_pairs :

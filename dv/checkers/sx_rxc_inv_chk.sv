@@ -515,10 +515,24 @@ module sx_rxc_inv_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) itr_drop_cnt == refused_count_q)
   else $error("exactly once: %0d refusals counted, %0d refused", itr_drop_cnt, refused_count_q);
 
-  final begin
-    $display("RXC_INV_CHK schedules=%0d boundaries=%0d flips=%0d landings=%0d cross=%0d writebacks=%0d refused=%0d",
-             seen_schedules, seen_boundaries, seen_flips, seen_landings, seen_cross,
-             seen_writebacks, seen_refused);
+  // One line per schedule, because the benches leave without running final
+  // blocks
+  int unsigned last_boundaries = 0;
+  int unsigned last_flips = 0;
+  int unsigned last_cross = 0;
+  int unsigned last_writebacks = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !sched_busy && busy_q) begin
+      $display("RXC_INV_CHK schedule %0d set %0d: %0d boundaries compared, %0d flips, %0d cross updates, %0d write-backs, %0d landings and %0d refusals so far",
+               seen_schedules, run_set, seen_boundaries - last_boundaries,
+               seen_flips - last_flips, seen_cross - last_cross,
+               seen_writebacks - last_writebacks, seen_landings, seen_refused);
+      last_boundaries <= seen_boundaries;
+      last_flips      <= seen_flips;
+      last_cross      <= seen_cross;
+      last_writebacks <= seen_writebacks;
+    end
   end
 
 endmodule
