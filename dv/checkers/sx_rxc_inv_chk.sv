@@ -187,6 +187,7 @@ module sx_rxc_inv_chk #(
   logic             wb_unexpected;
   logic             refused_applied;
   string            flip_note;
+  string            admitted_note;
   string            cross_note;
   string            wb_note;
 
@@ -281,7 +282,7 @@ module sx_rxc_inv_chk #(
       if (itr_flip_valid != '0 || adm_valid != '0) begin
         if (itr_flip_valid != adm_valid) begin
           flip_not_admitted <= 1'b1;
-          flip_note = $sformatf("flip lanes %b, admitted lanes %b", itr_flip_valid, adm_valid);
+          admitted_note = $sformatf("flip lanes %b, admitted lanes %b", itr_flip_valid, adm_valid);
         end
         for (int lane = 0; lane < NF; lane++) begin
           if (!itr_flip_valid[lane]) continue;
@@ -480,7 +481,7 @@ module sx_rxc_inv_chk #(
 
   a_flip_admitted :
   assert property (@(posedge clk) disable iff (!rst_n) !flip_not_admitted)
-  else $error("exactly once: %s", flip_note);
+  else $error("exactly once: %s", admitted_note);
 
   a_flip_own_superframe :
   assert property (@(posedge clk) disable iff (!rst_n) !flip_foreign)
