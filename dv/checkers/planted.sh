@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# planted.sh : run one checker test on a tree with a planted fault
+# planted.sh : checker test on a copy with a planted fault
 # =============================================================================
 #
 # Usage: dv/checkers/planted.sh <fault> <make target>

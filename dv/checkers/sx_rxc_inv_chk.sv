@@ -191,7 +191,7 @@ module sx_rxc_inv_chk #(
   string            cross_note;
   string            wb_note;
 
-  // Activity, printed at the end so that a quiet run is visible
+  // Activity, printed once per schedule so that a quiet run is visible
   int unsigned      seen_schedules = 0;
   int unsigned      seen_boundaries = 0;
   int unsigned      seen_flips = 0;
@@ -387,8 +387,8 @@ module sx_rxc_inv_chk #(
   // ===========================================================================
 
   // Flips are applied with blocking writes at the edge the lanes read the
-  // shadow. This is safe because no flip is admitted within SETTLE cycles of
-  // a boundary, and a row written back is touched only by its own
+  // shadow. This is safe because no flip is admitted in the SETTLE cycles
+  // after a boundary, and a row written back is touched only by its own
   // corrections, which were all admitted the cycle before.
   logic [LANES-1:0] lane_bad;
   logic [LANES-1:0] lane_wb_bad;
