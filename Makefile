@@ -26,7 +26,7 @@ UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvs
               test-dat test-enc test-aln test-csr test-xprop test-xchk
 
 .PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
-        test-dat test-aln test-csr test-xprop
+        test-dat test-aln test-csr test-xprop formal formal-known formal-long
 
 ci: lint elab test mutants
 
@@ -88,3 +88,17 @@ synth:
 
 mutants:
 	bash scripts/run_mutants.sh
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+formal:
+	bash scripts/run_formal.sh
+
+# Proofs that fail on the present design, outside formal
+formal-known:
+	bash scripts/run_formal.sh --known
+
+# Shipped lane count and delay GROUP, a few minutes
+formal-long:
+	bash scripts/run_formal.sh --long

@@ -1,0 +1,26 @@
+[tasks]
+prove prove_task
+lanes12 prove_task
+cover
+
+[options]
+prove_task: mode prove
+prove_task: depth 4
+cover: mode cover
+cover: depth 12
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+prove: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
+cover: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
+lanes12: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
+prep -top sx_itr_xq_fv
+memory_map
+opt -fast
+
+[files]
+../rtl/sx_itr_xq.v
+sx_itr_xq_fv.sv
