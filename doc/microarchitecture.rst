@@ -162,24 +162,20 @@ Slots 0 to cnt−1 are valid, in increasing column order.
 7 sx_itr
 ========
 
-sx_itr runs the schedule on the set whose superframe completed with
-aln_rx_sf_ok, starting when syn_done pulses. Every half-iteration lasts
-SX_HALF cycles (⌈512/DEC_ENGINES⌉ read cycles plus SX_HALF_DRAIN), and the
-final scan SX_SCAN_CYCLES. Every correction is mapped to its data address
-(word of the superframe and bit) and to its crossing row. Admission is the
-only drop point.
+sx_itr runs the schedule on the set whose superframe was decided ok and not
+bypassed. Every half-iteration lasts SX_HALF cycles (⌈512/DEC_ENGINES⌉ read
+cycles plus SX_HALF_DRAIN), and the final scan SX_SCAN_CYCLES. Every
+correction is mapped to its data address (word of the superframe and bit)
+and to its crossing row. Admission is the only drop point.
 
 Outputs to sx_dat are up to 3·DEC_ENGINES flips a cycle, each (valid,
 superframe base pair, word 0 to 2039, bit 0 to 255, code). sx_dat returns
 its per-macro queue occupancy a cycle late.
 
-A set becomes ready when its syndromes are final and its superframe was
-decided ok, in either order, because a gap after the last word can hold the
-decision back beyond syn_done. A set is final only when every superframe
-opened on it has delivered its syn_done, since a flushed superframe can
-still be accumulating when the next one opens on the same set. RX_BYPASS is
-captured at ilv_sf_start and the base pair one cycle later, when sx_dat
-reports it.
+A set is final only when every superframe opened on it has delivered its
+syn_done, since a flushed superframe can still be accumulating when the next
+one opens on the same set. RX_BYPASS is captured at ilv_sf_start and the
+base pair one cycle later, when sx_dat reports it.
 
 Reads alternate between rows 0 to 255 and rows 256 to 511, DEC_ENGINES
 consecutive rows a cycle, so that the flips of one cycle spread over all 32
@@ -204,19 +200,79 @@ SX_FQ_DEPTH        15     entries of each flip queue
 SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
 =================  =====  ==================================================
 
-Deadlines are kept per set by a down-counter loaded at ilv_sf_start with
-the cycles left to the read-out deadline and held at zero once it gets
-there, so no deadline can wrap back into range however long the line
-stops. A set whose superframe is still undecided when its counter reaches
-zero is flushed: itr_flushed pulses, the open superframe is closed as not
-ok and a later aln_rx_sf_end for it is ignored. A schedule loads its time
-left from the counter of its set. A final scan that does not fit pulses
-sched_skip like a skipped half-iteration, and itr_scan_valid stays low.
+7.1 Deadlines and starts
+------------------------
 
-The counter events are timed as follows. itr_flushed pulses one cycle after
-aln_rx_sf_end with sf_ok low, bypassed or not. itr_decoded pulses at the
-end of every schedule, and itr_scan_valid with it when the scan ran.
-itr_drop_cnt is registered two cycles after the admission decision.
+Deadlines are kept per set by a down-counter loaded at ilv_sf_start and held
+at zero once it gets there, so no deadline can wrap back into range however
+long the line stops. After edge e the counter of a superframe holds t0 +
+SX_RX_DEADLINE − e, where t0 is the edge that samples its first word on
+line_rx. sx_itr counts the aln_rx_valid words from aln_rx_sfs to find word
+2,039, and a tail counter started there runs the start tail. The timing of
+the start, measured at the sx_itr inputs, is given in the following table.
+
+==================================  =============================================
+Event                               Edge
+==================================  =============================================
+word 0 with aln_rx_sfs sampled      t0 + SX_ALN_RX_LAT
+ilv_sf_start sampled, counter load  t0 + SX_ALN_RX_LAT + 1, loaded with 4,733
+word 2,039 sampled                  t2039 + SX_ALN_RX_LAT
+tail flag set                       t2039 + SX_ALN_RX_LAT + 156
+aln_rx_sf_end sampled, wait flag    tE + SX_ALN_RX_LAT
+flush point                         t0 + SX_RX_DEADLINE
+pick (both flags set, set final)    tS − 1
+first half-iteration starts         tS
+==================================  =============================================
+
+The open superframe is flushed at the flush point when it is still
+undecided, which is where its counter reads 1 or less. The flush point is
+the deadline itself, because the decision reaches sx_itr SX_ALN_RX_LAT
+edges after tE. itr_flushed pulses once, the superframe is closed as not ok
+and a later aln_rx_sf_end for it is ignored. A decision that meets the
+flush point in one cycle loses to it. syn_done always comes before the tail
+ends (97 cycles after the last word at 100 % valid, against 156), so the
+start never waits for it, and an assertion checks it. The set is still
+required to be final, so a late syn_done would delay the start rather than
+decode partial syndromes.
+
+At the pick the counter reads L + 2, and n and the scan are decided once
+there against the constants k·SX_HALF + 2 and k·SX_HALF + SX_SCAN_CYCLES +
+2. The n half-iterations then run back to back and the scan follows when it
+fits, so every step ends at or before the deadline. The skipped steps pulse
+sched_skip once each in the cycles after tS, beside the run. A schedule with
+nothing to run waits for its last skip pulse and then pulses itr_decoded.
+At most one set waits for a start at a time, and the sequencer is idle by
+then, because a schedule ends at least 160 cycles before the next tS.
+
+The counter events are timed as follows. itr_flushed pulses one cycle
+after aln_rx_sf_end with sf_ok low, bypassed or not, or one cycle after the
+flush point. itr_decoded pulses at the end of every schedule, and
+itr_scan_valid with it when the scan ran. itr_drop_cnt is registered two
+cycles after the admission decision.
+
+7.2 Reduced row count
+---------------------
+
+sx_itr and sx_dat take the parameter ROWS (default 512) for formal proofs
+and reduced layouts. It must be a power of two from 32 to 512, and any other
+value stops elaboration. The read cycles of a half-iteration
+(⌈ROWS/DEC_ENGINES⌉) and so SX_HALF and the budget check, the two read
+blocks of ROWS/2 rows, the ROWS/16 scan reads, the superframe length of the
+data buffer pointer and the pair skips of the latency check follow ROWS.
+Row fields keep their 9 bits and there are still 32 flip queues, so the
+ports do not change. At 512 rows the elaborated cells are those of the
+fixed design.
+
+Below 512 rows the layout is reduced as follows. The sub-block difference
+of the slope map is taken modulo ROWS/32. Bit k of the information field
+in transmission order is row k mod ROWS of column 1019 − ⌊k/ROWS⌋, and bit
+k of the FEC fields is row k mod ROWS of column 63 − ⌊k/ROWS⌋, so a
+superframe holds ROWS/32 OTU rows of 255 half-words (255 words at 64 rows,
+128 words at 32 rows with the last half-word unused). At 512 rows these
+rules are those of the code definition. A reduced superframe spans fewer
+pairs of the data buffer and uses only 4 (64 rows) or 2 (32 rows) of the
+32 flip queues, so it refuses corrections at error loads that the full
+layout takes without refusal.
 
 8 sx_dat
 ========
@@ -260,8 +316,9 @@ word enters sx_enc, not at syn_done, so the page is complete a fixed time
 after the last word and the late rule of the interface specification is
 exact at the ports. syn_done always comes earlier (97 cycles at 100 %
 valid), and an assertion checks it. Each page has a ready flag, set by the
-last page write of a solve and cleared when the FEC mux has read the last
-FEC field of the superframe that used the page. The mux samples the flag of
+last page write of a solve and cleared when the FEC mux passes the last
+FEC position of the superframe that used the page, whether FEC is on or
+off. The mux samples the flag of
 its page at the first FEC field of every superframe and holds the result to
 the end of the superframe. A superframe that finds its page not ready has
 every FEC field zero-filled and raises enc_tx_late once.

@@ -4,7 +4,8 @@
 
 module tb_sx_itr #(
     parameter ITERATIONS  = 4,
-    parameter DEC_ENGINES = 4
+    parameter DEC_ENGINES = 4,
+    parameter ROWS        = 512
 );
 
   `include "sx_geom.vh"
@@ -24,6 +25,8 @@ module tb_sx_itr #(
 
   always #1 clk = ~clk;
 
+  logic             aln_rx_valid;
+  logic             aln_rx_sfs;
   logic             ilv_sf_start;
   logic             ilv_sf_set;
   logic [      5:0] dat_sf_base;
@@ -58,10 +61,13 @@ module tb_sx_itr #(
 
   sx_itr #(
       .ITERATIONS (ITERATIONS),
-      .DEC_ENGINES(DEC_ENGINES)
+      .DEC_ENGINES(DEC_ENGINES),
+      .ROWS       (ROWS)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .aln_rx_valid  (aln_rx_valid),
+      .aln_rx_sfs    (aln_rx_sfs),
       .ilv_sf_start  (ilv_sf_start),
       .ilv_sf_set    (ilv_sf_set),
       .dat_sf_base   (dat_sf_base),
@@ -108,6 +114,7 @@ module tb_sx_itr #(
   int           ev_bypass  [MAX_SF];
   int           ev_ok      [MAX_SF];
   int           ev_start   [MAX_SF];
+  int           ev_last    [MAX_SF];
   int           ev_end     [MAX_SF];
   int           ev_done    [MAX_SF];
   int           owner      [     2];
@@ -132,16 +139,17 @@ module tb_sx_itr #(
     for (int k = 0; k < n_sf; k++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d\n",
           ev_set[k],
           ev_base[k],
           ev_bypass[k],
           ev_ok[k],
           ev_start[k],
+          ev_last[k],
           ev_end[k],
           ev_done[k]
       );
-      if (code != 7) $fatal(1, "bad events line %0d", k);
+      if (code != 8) $fatal(1, "bad events line %0d", k);
     end
     $fclose(fd);
     out_fd   = $fopen({case_dir, "/out.txt"}, "w");
@@ -158,12 +166,22 @@ module tb_sx_itr #(
   // Superframe events
   // ===========================================================================
 
+  // Words 0 to 2038 follow the aligned superframe start back to back, word
+  // 2039 comes at its own cycle and the decision with the next valid word.
+  // Every event is sampled by the design in the cycle named in the file.
   always @(posedge clk) begin
     cyc           <= cyc + 1;
+    aln_rx_valid  <= 1'b0;
+    aln_rx_sfs    <= 1'b0;
     ilv_sf_start  <= 1'b0;
     aln_rx_sf_end <= 1'b0;
     syn_done      <= 1'b0;
     for (int k = 0; k < n_sf; k++) begin
+      if ((cyc + 1 >= ev_start[k] - 1 && cyc + 1 <= ev_start[k] + SX_SF_WORDS - 3) ||
+          ev_last[k] == cyc + 1 || ev_end[k] == cyc + 1) begin
+        aln_rx_valid <= 1'b1;
+      end
+      if (ev_start[k] - 1 == cyc + 1) aln_rx_sfs <= 1'b1;
       if (ev_start[k] == cyc + 1) begin
         ilv_sf_start  <= 1'b1;
         ilv_sf_set    <= ev_set[k][0];
@@ -179,9 +197,9 @@ module tb_sx_itr #(
         syn_done     <= 1'b1;
         syn_done_set <= ev_set[k][0];
         $readmemh($sformatf("%s/syn_%0d.hex", case_dir, k), syn_file);
-        for (int r = 0; r < 512; r++) begin
+        for (int r = 0; r < ROWS; r++) begin
           mem[ev_set[k]][0][r] = syn_file[r];
-          mem[ev_set[k]][1][r] = syn_file[512+r];
+          mem[ev_set[k]][1][r] = syn_file[ROWS+r];
         end
         owner[ev_set[k]] = k;
       end
@@ -192,6 +210,8 @@ module tb_sx_itr #(
   end
 
   initial begin
+    aln_rx_valid  = 1'b0;
+    aln_rx_sfs    = 1'b0;
     ilv_sf_start  = 1'b0;
     ilv_sf_set    = 1'b0;
     dat_sf_base   = 6'd0;
@@ -323,8 +343,8 @@ module tb_sx_itr #(
       if (itr_decoded) begin
         $fdisplay(out_fd, "DEC %0d %0d", owner[itr_set], cyc);
         for (int c = 0; c < 2; c++)
-        for (int r = 0; r < 512; r++)
-        $fdisplay(out_fd, "SYN %0d %0d %08x", owner[itr_set], 512 * c + r, mem[itr_set][c][r]);
+        for (int r = 0; r < ROWS; r++)
+        $fdisplay(out_fd, "SYN %0d %0d %08x", owner[itr_set], ROWS * c + r, mem[itr_set][c][r]);
       end
     end
   end
