@@ -72,6 +72,7 @@ cycles. The legal pairs, measured by `make params`, are listed below.
 | `dv/ram_models/` | behavioural models of the ASAP7 platform macros |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | mutant table (deliberate test bugs) |
+| `formal/` | SymbiYosys proof harnesses and their datasheet |
 | `doc/` | specification and design review |
 | `syn/` | synthesis, timing and elaboration scripts |
 | `scripts/` | table generator, code check, parameter sweep, mutant scripts |
@@ -86,8 +87,10 @@ unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
 with read_slang, slang, Icarus Verilog, gcc and Python 3.
 
 Targets outside CI: `make test-long` (target 3 and the BER curve), `make
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep) and
-`make tables` (regenerate the constant tables).
+synth` (ASAP7 synthesis and timing), `make params` (parameter sweep), `make
+tables` (regenerate the constant tables) and `make formal` (SymbiYosys
+proofs, described in `formal/README.rst`, with `make formal-long` for the
+shipped sizes and `make formal-known` for the failing proof).
 
 ## Measured results
 
@@ -132,6 +135,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
+| sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `make formal` (outside CI) |
 | mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
 
 Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
@@ -173,8 +177,8 @@ The items below are open. Each is a known gap, not a passing check.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
    tree was measured.
-3. `make pnr`, `make coverage` and `make formal` do not exist yet. No
-   SymbiYosys proof is written, and only sx_syn takes a reduced row count.
+3. `make pnr` and `make coverage` do not exist yet. `make formal` is not
+   part of `make ci`.
 4. The syndrome invariant (every stored syndrome equals its codeword at each
    half-iteration boundary) and the exactly-once rule for admitted
    corrections are checked end to end, by bit-exact data and counters
@@ -204,3 +208,13 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+12. The flip landing bound of the microarchitecture specification (section
+    8), edge n + 3 + 2(L + k) for a non-zero L + k, fails its proof (`make
+    formal-known`). A flip with one flip of the same cycle ahead of it in an
+    empty queue lands at n + 6. The design meets n + 4 + 2(L + k), which is
+    the bound the admission deadline and the sx_dat checker use.
+13. The formal proofs run reduced instances (see `formal/README.rst`),
+    assume the address plan that keeps the stream off a macro taking a
+    flip, and prove sx_syn on one lane with the Horner port on the other
+    set. The queue and admission proofs are composed by their shared
+    assumptions, not in one harness.
