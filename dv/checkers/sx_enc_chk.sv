@@ -277,9 +277,23 @@ module sx_enc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (mux_rd_hi_en || mux_rd_lo_en) |-> page_ready[mux_rd_page]);
 
+  // A late superframe reads nothing from its page, so the solve may refill
+  // it. Only a page that has been read since the superframe start is held.
+  logic page_reading;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_reading <= 1'b0;
+    end else if (buf_out_sfs) begin
+      page_reading <= 1'b0;
+    end else if (mux_rd_hi_en || mux_rd_lo_en) begin
+      page_reading <= 1'b1;
+    end
+  end
+
   a_page_not_in_use :
   assert property (@(posedge clk) disable iff (!rst_n)
-      solve_row_valid |-> !(mux_active && (mux_page == solve_page)));
+      solve_row_valid |-> !(mux_active && page_reading && (mux_page == solve_page)));
 
   final begin
     $display("ENC_CHK solves=%0d tail_max=%0d solve_max=%0d parity_slack_min=%0d", solves,

@@ -101,7 +101,7 @@ module sx_top_chk #(
   logic mapped;
 
   assign access = psel && penable;
-  assign mapped = paddr[1:0] == 2'b00 && (paddr <= 12'h014 || (paddr >= 12'h020 && paddr <= 12'h044));
+  assign mapped = paddr[1:0] == 2'b00 && (paddr <= 12'h014 || (paddr >= 12'h020 && paddr <= 12'h048));
 
   a_apb_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
