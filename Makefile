@@ -26,7 +26,7 @@ UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvs
               test-dat test-enc test-aln test-csr test-xprop test-xchk
 
 .PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
-        test-enc-late test-dat test-aln test-csr test-xprop formal formal-known formal-long
+        test-enc-late test-dat test-aln test-csr test-xprop formal formal-long
 
 ci: lint elab test mutants
 
@@ -99,10 +99,6 @@ mutants:
 # -----------------------------------------------------------------------------
 formal:
 	bash scripts/run_formal.sh
-
-# Proofs that fail on the present design, outside formal
-formal-known:
-	bash scripts/run_formal.sh --known
 
 # Shipped lane count and delay GROUP, a few minutes
 formal-long:

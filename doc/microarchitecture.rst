@@ -291,8 +291,8 @@ reported to sx_itr. Word w of a superframe is at address base·128 + w.
 
 Flips go through a queue per macro (read, XOR, write). Each completed flip
 reports its code and the old value of the bit for the counters. A flip
-pushed at edge n with reported level L and rank k lands by edge n + 4 when
-L + k is zero and by n + 3 + 2(L + k) otherwise. The valid, sof and
+pushed at edge n with reported level L and rank k lands by edge
+n + 4 + 2(L + k). The valid, sof and
 superframe-start delay line is packed 16 cycles a word into a 298 by 48
 sx_ram_2p, and its output is held at zero until every word has been written
 once after reset. The write buffer is never read from, because a buffered

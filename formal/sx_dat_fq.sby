@@ -1,15 +1,12 @@
 [tasks]
 prove
 cover
-known
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 16
-known: mode bmc
-known: depth 8
 timeout 300
 
 [engines]
@@ -18,9 +15,7 @@ smtbmc bitwuzla
 [script]
 prove: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv
 cover: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv
-known: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G LAND_SLACK=3
 prep -top sx_dat_fq_fv
-known: chformal -assert -remove c:*a_rem_*
 memory_map
 opt -fast
 

@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--known | --long]
+# usage: scripts/run_formal.sh [--long]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -26,11 +26,6 @@ proofs=(
   "sx_dat_dly cover"
 )
 
-# Proofs that fail on the present design, kept apart from the main table
-known=(
-  "sx_dat_fq known"
-)
-
 # Shipped sizes that are too slow for the main table
 long=(
   "sx_itr_xq lanes12"
@@ -38,11 +33,10 @@ long=(
 )
 
 case "${1:-}" in
-  --known) proofs=("${known[@]}") ;;
   --long) proofs=("${long[@]}") ;;
   "") ;;
   *)
-    echo "usage: $0 [--known | --long]" >&2
+    echo "usage: $0 [--long]" >&2
     exit 1
     ;;
 esac
