@@ -7,7 +7,9 @@ Sardonyx-FEC design review
 
 The architecture was reviewed before design work by working concrete cases
 through it. A second pass covered the data buffer, the slip rule and buffer
-sharing. Each finding below gives the failing case, its severity, the fix
+sharing. A third pass covered the late-superframe rules of both paths
+(rows S4 and S5) before their RTL, and its findings are rows L1 to L6. Row
+P1 was found by a formal proof. Each finding below gives the failing case, its severity, the fix
 and the test or run that covers it. A test named here is a make target or a
 test within one.
 
@@ -166,3 +168,65 @@ test within one.
        line-stop cases) and the assertions of ``sx_itr_deadline_chk`` (no
        step runs past the deadline of its set, and no superframe is both
        flushed and decoded).
+   * - L1
+     - A superframe at full valid followed by a 3,000-cycle line stop is
+       flushed by the deadline, yet the draft guaranteed that a superframe
+       within SF_MAX is never flushed and skips nothing.
+     - serious
+     - The guarantee covers a superframe whose 2,040 words and the word
+       after them arrive within SF_MAX of its first word.
+     - ``tb-rxc-linestop-3000`` and ``tb-top-linestop-3000`` (flushed),
+       every CI test at the nominal and maximal gapping (nothing flushed or
+       skipped).
+   * - L2
+     - The schedule started at syn_done, which moves by up to 56 cycles
+       with the valid pattern of the last words, so the number of
+       half-iterations that fit could not be predicted at the ports.
+     - serious
+     - The schedule starts at max(t2039 + SX_RX_START_TAIL, tE +
+       SX_RX_START_LAT), and the half-iterations and scan that fit are
+       decided once from the time left.
+     - ``tb-rxc-linestop-limits`` and ``tb-top-linestop-limits`` (one half
+       with its scan, no scan, nothing run), ``test-itr``.
+   * - L3
+     - A decision two edges before the deadline was in time at the ports
+       but late inside sx_itr, and a tie could pulse the flush twice.
+     - minor
+     - SX_RX_FLUSH is stated at the ports, a tie goes to the flush, and a
+       flushed superframe is counted once.
+     - ``tb-rxc-linestop-limits`` (tE at SX_RX_FLUSH − 1 and at
+       SX_RX_FLUSH), the ``sx_itr_deadline_chk`` assertions.
+   * - L4
+     - The drafted SX_TX_LATE_SPAN of 2,640 did not follow from its terms,
+       so spans of 2,641 and 2,642 were late at the ports but carried
+       parity.
+     - minor
+     - The span is derived term by term from the RTL (2,643).
+     - ``test-enc-late`` and ``tb-top-txlate`` (spans of SX_TX_LATE_SPAN
+       and SX_TX_LATE_SPAN + 1).
+   * - L5
+     - A page flag cleared only by a read stays set after a superframe
+       with FEC off, so a late superframe two later finds it ready and
+       sends stale parity.
+     - minor
+     - The flag is cleared when the mux passes the last FEC position,
+       whatever TX_FEC_EN, and lateness is judged with FEC off too.
+     - ``test-enc-late`` (a FEC-off superframe before a late one on its
+       page), ``tb-top-txlate`` (a late superframe with FEC off).
+   * - L6
+     - The draft still promised parity whenever TX_FEC_EN was set, and
+       counted a late superframe four edges before its first FEC field
+       leaves.
+     - minor
+     - The transmit rule excludes late superframes, and the count is
+       stated at edge t119 + D_enc.
+     - ``test-csr`` (tx_late_timing), ``tb-top-txlate`` (CNT_TX_LATE and
+       ALARM against the model).
+   * - P1
+     - Three flips pushed in one cycle into an empty flip queue: the one of
+       rank 1 lands at edge n + 6, one edge after the bound n + 3 + 2(L +
+       k) that the microarchitecture stated.
+     - minor
+     - The bound is corrected to n + 4 + 2(L + k), which the admission
+       deadline and the sx_dat checker already used.
+     - ``make formal`` (flip queue landing proof).
