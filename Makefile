@@ -23,7 +23,7 @@ include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
 
 UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
-              test-dat test-enc test-aln test-csr test-xprop test-xchk
+              test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk
 
 .PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
         test-enc-late test-dat test-aln test-csr test-xprop formal formal-long

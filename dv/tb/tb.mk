@@ -175,9 +175,9 @@ TB_CI := $(addprefix tb-top-,$(TB_TOP_TESTS)) tb-top-gaps-full tb-top-gaps-maxga
          $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap sfgap) \
          $(addprefix tb-rxc-linestop-,$(TB_STOPS) limits)
 
-# Late-superframe, line-stop and control-edge tests at the top. They stay
-# outside CI while bound checker assertions fail in them.
+# Late-superframe, line-stop and control-edge tests at the top
 TB_LATE := tb-top-txlate tb-top-ctrledge $(addprefix tb-top-linestop-,$(TB_STOPS) limits)
+TB_CI   += $(TB_LATE)
 
 .PHONY: tb-test tb-long tb-late
 tb-test:
