@@ -149,7 +149,7 @@ therefore flushed on receive and late on transmit and is counted as such.
 | check | result | make target |
 |---|---|---|
 | receive core, line stopped for 3,000, 17,000 and 40,000 cycles after a superframe's last word at BER 1e-3 | passed, the stopped superframe flushed, later words bit-exact | `tb-rxc-linestop-3000`, `-17000`, `-40000` (in `make test`) |
-| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 15 skipped and 2 flushed as planned | `tb-rxc-linestop-limits` (in `make test`) |
+| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 17 skipped (9, 7 and 1) and 2 flushed as planned, UNCORR rows of the one-half schedule counted | `tb-rxc-linestop-limits` (in `make test`) |
 | top, the same line stops and limits created by pausing sys_tx, BER 1e-3 | words, counters and ALARM equal the model (17 skipped, 3 flushed, UNCORR rows of the one-half schedule counted), failed on bound assertions (known issue 13) | `tb-top-linestop-*` (`make tb-late`) |
 | top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late superframe with FEC off, clean superframes after each | words, counters and ALARM equal the model, 4 late superframes counted, all 768 FEC fields of the 3 planned late ones zero, parity sent in the 5 others, failed on bound assertions (known issue 13) | `tb-top-txlate` (`make tb-late`) |
 | top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | words, counters and ALARM equal the model, failed on one bound assertion (known issue 13) | `tb-top-ctrledge` (`make tb-late`) |
