@@ -25,7 +25,7 @@ include dv/tb/tb.mk
 UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
               test-dat test-enc test-aln test-csr test-xprop test-xchk
 
-.PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
+.PHONY: ci test test-long lint elab synth params mutants coverage tables test-tables test-ilvsyn test-enc \
         test-dat test-aln test-csr test-xprop
 
 ci: lint elab test mutants
@@ -49,18 +49,40 @@ test-enc:
 
 test-dat: dat
 
-ALN_VFLAGS := --binary -j 4 --timing --assert -O2 --x-assign unique --x-initial unique \
+ALN_JOBS   ?= 4
+ALN_VFLAGS := --binary -j $(ALN_JOBS) --timing --assert -O2 --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-WIDTH -Wno-UNUSEDPARAM
 
-test-aln:
-	mkdir -p build/alncsr/aln
-	verilator $(ALN_VFLAGS) --top-module tb_aln -Mdir build/alncsr/aln/obj -f dv/units/aln/tb_aln.f > build/alncsr-aln.log 2>&1 || (tail -40 build/alncsr-aln.log; exit 1)
+test-aln: build-aln
 	build/alncsr/aln/obj/Vtb_aln
 
-test-csr:
+test-csr: build-csr
+	build/alncsr/csr/obj/Vtb_csr
+
+# -----------------------------------------------------------------------------
+# Test builds without a run, used by the mutant runner
+# -----------------------------------------------------------------------------
+.PHONY: build-ilvsyn build-enc build-aln build-csr
+
+build-ilvsyn:
+	$(MAKE) -C dv/units/ilvsyn -j2 build
+
+build-enc:
+	cd dv/units/enc && python3 -c 'import sys, run_enc; sys.exit(0 if run_enc.build() else 1)'
+
+build-aln:
+	mkdir -p build/alncsr/aln
+	verilator $(ALN_VFLAGS) --top-module tb_aln -Mdir build/alncsr/aln/obj -f dv/units/aln/tb_aln.f > build/alncsr-aln.log 2>&1 || (tail -40 build/alncsr-aln.log; exit 1)
+
+build-csr:
 	mkdir -p build/alncsr/csr
 	verilator $(ALN_VFLAGS) --top-module tb_csr -Mdir build/alncsr/csr/obj -f dv/units/csr/tb_csr.f > build/alncsr-csr.log 2>&1 || (tail -40 build/alncsr-csr.log; exit 1)
-	build/alncsr/csr/obj/Vtb_csr
+
+build-tb-top-%: $(TB_TOP) ;
+
+build-tb-rxc-%: $(TB_RXC) ;
+
+build-tb-top-target4: $(call tb_top_bin,$(ITERATIONS),8) ;
 
 test-xprop:
 	mkdir -p build/alncsr/xprop
@@ -88,3 +110,6 @@ synth:
 
 mutants:
 	bash scripts/run_mutants.sh
+
+coverage:
+	bash scripts/run_coverage.sh

@@ -1,49 +1,52 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_mutants.sh : run the mutant table against unit tests
+# run_mutants.sh : run the mutant table against its tests
 # =============================================================================
-# usage: scripts/run_mutants.sh [--record | --relocate] [UNIT...]
+# usage: scripts/run_mutants.sh [--record] [--relocate [--since REV]] [ID|UNIT...]
 set -euo pipefail
-
-# Units whose own tests pass in CI
-units_in_ci="sx_bdc sx_ilv sx_syn sx_aln sx_csr"
 
 # Wall-clock limits in seconds
 build_timeout=900
 run_timeout=300
+proof_timeout=600
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 table="${MUTANTS_TABLE:-${root}/dv/mutants/mutants.tsv}"
 work="${root}/build/mutants"
-jobs_max=${MUTANTS_JOBS:-$(nproc)}
+jobs_max=${MUTANTS_JOBS:-4}
+build_jobs=${MUTANTS_BUILD_JOBS:-2}
 
 record=0
 relocate=0
+since=""
 selected=()
-for arg in "$@"; do
-  case "${arg}" in
+while [[ $# -gt 0 ]]; do
+  case "$1" in
     --record) record=1 ;;
     --relocate) relocate=1 ;;
+    --since)
+      since=$2
+      shift
+      ;;
     -h | --help)
-      echo "usage: $0 [--record | --relocate] [UNIT...]"
+      echo "usage: $0 [--record] [--relocate [--since REV]] [ID|UNIT...]"
       exit 0
       ;;
-    *) selected+=("sx_${arg#sx_}") ;;
+    m[0-9]*) selected+=("$1") ;;
+    *) selected+=("sx_${1#sx_}") ;;
   esac
+  shift
 done
 
-if [[ ! -f "${table}" ]]; then
-  echo "run_mutants: ${table} not found" >&2
+fail_setup() {
+  echo "run_mutants: $1" >&2
   echo "0 passed, 1 failed"
   exit 1
-fi
+}
 
-for tool in git make python3 timeout verilator; do
-  if ! command -v "${tool}" > /dev/null; then
-    echo "run_mutants: ${tool} not found" >&2
-    echo "0 passed, 1 failed"
-    exit 1
-  fi
+[[ -f "${table}" ]] || fail_setup "${table} not found"
+for tool in git make python3 timeout verilator eqy yosys; do
+  command -v "${tool}" > /dev/null || fail_setup "${tool} not found"
 done
 
 mkdir -p "${work}"
@@ -51,41 +54,98 @@ mkdir -p "${work}"
 # The copies run their own make, outside any calling jobserver
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
+# Build parallelism inside each copy
+export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
+export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
+
 # -----------------------------------------------------------------------------
-# Line numbers after RTL edits
+# Line lookup
 # -----------------------------------------------------------------------------
 
-# Moves a row to the new line of its old text when that text occurs exactly
-# once in the file. Nothing is run, and gone or repeated lines are only listed.
-if [[ ${relocate} -eq 1 ]]; then
-  python3 - "${root}" "${table}" "${selected[@]}" << 'PYTHON'
+# Prints the line of OLD in FILE nearest to LINE, or nothing when the text is
+# gone. The text is compared without indentation. An equal distance on both
+# sides takes the later line.
+nearest_line() {
+  MUTANT_OLD=$3 python3 - "$1" "$2" << 'PYTHON'
 import os
 import sys
 
-root, table, units = sys.argv[1], sys.argv[2], set(sys.argv[3:])
+path, number = sys.argv[1], int(sys.argv[2])
+old = os.environ["MUTANT_OLD"]
+lines = open(path).read().split("\n") if os.path.isfile(path) else []
+found = [n + 1 for n, text in enumerate(lines) if text.strip() == old]
+if found:
+    print(min(found, key=lambda n: (abs(n - number), -n)))
+PYTHON
+}
+
+# -----------------------------------------------------------------------------
+# Relocation after RTL edits
+# -----------------------------------------------------------------------------
+
+# Every recorded line is first carried through the diff between REV and the
+# working tree, then moved to the nearest line holding its old text. REV is
+# the last commit of the table unless --since names another. A row whose old
+# text is gone is marked dropped. Nothing is run.
+if [[ ${relocate} -eq 1 ]]; then
+  if [[ -z "${since}" ]]; then
+    since=$(git -C "${root}" log -n 1 --format=%H -- "${table#"${root}"/}")
+  fi
+  git -C "${root}" rev-parse --verify -q "${since}^{commit}" > /dev/null ||
+    fail_setup "unknown revision ${since}"
+  python3 - "${root}" "${table}" "${since}" "${selected[@]}" << 'PYTHON'
+import os
+import re
+import subprocess
+import sys
+
+root, table, since, picks = sys.argv[1], sys.argv[2], sys.argv[3], set(sys.argv[4:])
 with open(table) as handle:
     rows = handle.read().splitlines()
 
+
+def carried(name, number):
+    """Line NUMBER of NAME at SINCE, moved through the edits made after it."""
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", since, "--", name],
+                          capture_output=True, text=True, check=True).stdout
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        old_start, old_count = int(match[1]), int(match[2] or 1)
+        new_start, new_count = int(match[3]), int(match[4] or 1)
+        if old_count == 0:
+            if number <= old_start:
+                break
+            shift += new_count
+            continue
+        if number < old_start:
+            break
+        if number < old_start + old_count:
+            return new_start
+        shift += new_count - old_count
+    return number + shift
+
+
 for index, row in enumerate(rows[1:], start=1):
     fields = row.split("\t")
-    if units and fields[1] not in units:
+    if picks and fields[0] not in picks and fields[1] not in picks:
         continue
     if fields[8].startswith("dropped"):
         continue
     path = os.path.join(root, fields[2])
     number, old = int(fields[3]), fields[5]
     lines = open(path).read().split("\n") if os.path.isfile(path) else []
-    if number <= len(lines) and lines[number - 1].strip() == old:
-        continue
     found = [n + 1 for n, text in enumerate(lines) if text.strip() == old]
-    if len(found) == 1:
-        print(f"{fields[0]} {fields[2]}: line {number} moved to {found[0]}")
-        fields[3] = str(found[0])
-        rows[index] = "\t".join(fields)
-    elif found:
-        print(f"{fields[0]} {fields[2]}: old text on lines {found}, row left as is")
+    if not found:
+        print(f"{fields[0]} {fields[2]}: line {number} gone, row dropped")
+        fields[8] = "dropped: line gone"
     else:
-        print(f"{fields[0]} {fields[2]}: line {number} gone")
+        target = carried(fields[2], number) if os.path.isfile(path) else number
+        line = min(found, key=lambda n: (abs(n - target), -n))
+        if line != number:
+            extra = f", text also on {[n for n in found if n != line]}" if len(found) > 1 else ""
+            print(f"{fields[0]} {fields[2]}: line {number} moved to {line}{extra}")
+            fields[3] = str(line)
+    rows[index] = "\t".join(fields)
 
 with open(table, "w") as handle:
     handle.write("\n".join(rows) + "\n")
@@ -115,85 +175,84 @@ sys.stdout.buffer.write(b"\0".join(n for n in names if n and os.path.isfile(n)))
   ) | tar -xf - -C "${destination}"
 }
 
-# Prints the make arguments that reach TARGET from the tree root: the top
-# Makefile when it has the target, otherwise the unit fragment defining it
-make_args() {
-  local tree=$1
-  local target=$2
-  local fragment
-  if [[ -f "${tree}/Makefile" ]] && make -C "${tree}" -n "${target}" > /dev/null 2>&1; then
-    echo "-C ${tree}"
-    return 0
-  fi
-  for fragment in "${tree}"/dv/units/*/*.mk "${tree}"/dv/units/*/Makefile; do
-    [[ -f "${fragment}" ]] || continue
-    if grep -qE "^${target}[[:space:]]*:" "${fragment}"; then
-      echo "-C ${tree} -f ${fragment#"${tree}"/}"
-      return 0
-    fi
-  done
-  return 1
-}
-
 has_target() {
-  local tree=$1
-  local target=$2
-  local args
-  args=$(make_args "${tree}" "${target}") || return 1
-  # shellcheck disable=SC2086
-  make ${args} -n "${target}" > /dev/null 2>&1
+  make -C "$1" -n "$2" > /dev/null 2>&1
 }
 
-# Verilator elaboration of one RTL file, used when a test has no build target
-lint_file() {
-  local tree=$1
-  local file=$2
-  local module
-  module=$(basename "${file}" .v)
-  (
-    cd "${tree}"
-    verilator --lint-only -Irtl/include -Irtl/tables -y rtl -y dv/ram_models \
-      --top-module "${module}" "${file}"
-  )
+# Build target of a test: build-X for test-X, build-tb-Y for tb-Y
+build_target_of() {
+  case "$1" in
+    test-*) echo "build-${1#test-}" ;;
+    *) echo "build-$1" ;;
+  esac
 }
 
-# Exact one-line replacement, kept indentation
+# Replaces the occurrence of the old text nearest the recorded line, with
+# the indentation kept. Exit 4 when the text is gone.
 apply_mutant() {
   local tree=$1
   local file=$2
   local line=$3
-  MUTANT_OLD=$4 MUTANT_NEW=$5 python3 - "${tree}" "${file}" "${line}" << 'PYTHON'
+  local old=$4
+  local new=$5
+  local at
+  at=$(nearest_line "${tree}/${file}" "${line}" "${old}")
+  if [[ -z "${at}" ]]; then
+    echo "old text gone from ${file}"
+    return 4
+  fi
+  MUTANT_NEW=${new} python3 - "${tree}/${file}" "${at}" << 'PYTHON'
 import os
 import sys
 
-tree, name, number = sys.argv[1], sys.argv[2], int(sys.argv[3])
-path = os.path.join(tree, name)
-old, new = os.environ["MUTANT_OLD"], os.environ["MUTANT_NEW"]
+path, number = sys.argv[1], int(sys.argv[2])
 with open(path) as handle:
     lines = handle.read().split("\n")
-
-found = [n + 1 for n, text in enumerate(lines) if text.strip() == old]
-if number > len(lines) or lines[number - 1].strip() != old:
-    if found:
-        print(f"old text not on line {number}, found on line {found[0]}")
-        sys.exit(3)
-    print(f"old text gone from {name}")
-    sys.exit(4)
-
 text = lines[number - 1]
-lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
+lines[number - 1] = text[: len(text) - len(text.lstrip())] + os.environ["MUTANT_NEW"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 PYTHON
+  echo "applied on line ${at}"
+}
+
+# Equivalence of the mutated module with the original one. Both are read
+# with the unit's other files, and the whole module is one partition, so one
+# SAT induction settles it.
+prove_equivalent() {
+  local dir=$1
+  local file=$2
+  local module
+  local unit_files
+  module=$(basename "${file}" .v)
+  unit_files=$(cd "${root}" && ls rtl/"${module%%_*}"_"$(cut -d_ -f2 <<< "${module}")"*.v)
+  mkdir -p "${dir}/eqy"
+  {
+    echo "[gold]"
+    echo "read_verilog -I${root}/rtl/include -I${root}/rtl/tables $(sed "s|^|${root}/|" <<< "${unit_files}" | tr '\n' ' ')"
+    echo "prep -top ${module}"
+    echo
+    echo "[gate]"
+    echo "read_verilog -I${root}/rtl/include -I${root}/rtl/tables $(sed "s|^|${dir}/tree/|" <<< "${unit_files}" | tr '\n' ' ')"
+    echo "prep -top ${module}"
+    echo
+    echo "[collect *]"
+    echo "group *"
+    echo
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 1"
+  } > "${dir}/eqy/${module}.eqy"
+  (cd "${dir}/eqy" && timeout "${proof_timeout}" eqy -f -d work "${module}.eqy")
 }
 
 # -----------------------------------------------------------------------------
-# One test run, mutated or not
+# One run, mutated or not
 # -----------------------------------------------------------------------------
 
-# Writes "status<TAB>detail" to DIR/result. A kill needs a failing check, an
-# assertion or the cycle watchdog in the log. A build error or a wall-clock
-# time-out is never a kill.
+# Writes "outcome<TAB>detail" to DIR/result. A kill needs a failing check, an
+# assertion or the cycle watchdog in the test log. A build error or a
+# wall-clock time-out is never a kill.
 run_case() {
   local dir=$1
   local test=$2
@@ -203,86 +262,97 @@ run_case() {
   local new=${6:-}
   local tree="${dir}/tree"
   local result="${dir}/result"
-  local args
-  local build_target="build-${test#test-}"
-  local limit=${run_timeout}
+  local build_target
   local rc
 
   mkdir -p "${dir}"
   rm -f "${result}" "${dir}"/*.log
   copy_tree "${tree}"
 
-  if ! args=$(make_args "${tree}" "${test}"); then
-    printf 'error\tno make target %s in the tree\n' "${test}" > "${result}"
-    return
-  fi
-
   # Mutation
-  local lint_base=0
   if [[ -n "${file}" ]]; then
-    if ! has_target "${tree}" "${build_target}"; then
-      lint_file "${tree}" "${file}" > "${dir}/lint_base.log" 2>&1 || lint_base=1
-    fi
     rc=0
     apply_mutant "${tree}" "${file}" "${line}" "${old}" "${new}" > "${dir}/apply.log" 2>&1 || rc=$?
     if [[ ${rc} -eq 4 ]]; then
-      printf 'dropped: line gone\t%s\n' "$(cat "${dir}/apply.log")" > "${result}"
+      printf 'dropped: line gone\t%s\n' "$(tail -n 1 "${dir}/apply.log")" > "${result}"
       return
     elif [[ ${rc} -ne 0 ]]; then
-      printf 'error\t%s\n' "$(tail -n 1 "${dir}/apply.log")" > "${result}"
+      printf 'error\tmutation not applied: %s\n' "$(tail -n 1 "${dir}/apply.log")" > "${result}"
       return
     fi
   fi
 
-  # Build
-  if has_target "${tree}" "${build_target}"; then
+  # Equivalence proof instead of a test
+  if [[ "${test}" == "eqy" ]]; then
     rc=0
-    # shellcheck disable=SC2086
-    timeout "${build_timeout}" make ${args} "${build_target}" > "${dir}/build.log" 2>&1 || rc=$?
-    if [[ ${rc} -eq 124 ]]; then
-      printf 'error\tbuild time-out after %s s\n' "${build_timeout}" > "${result}"
-      return
-    elif [[ ${rc} -ne 0 ]]; then
-      printf 'dropped: does not build\tsee %s\n' "${dir#"${root}"/}/build.log" > "${result}"
-      return
+    prove_equivalent "${dir}" "${file}" > "${dir}/proof.log" 2>&1 || rc=$?
+    if [[ ${rc} -eq 0 ]] && grep -q "DONE (PASS" "${dir}/proof.log"; then
+      printf 'equivalent\t%s\n' "eqy proves $(basename "${file}" .v) unchanged" > "${result}"
+    elif [[ ${rc} -eq 124 ]]; then
+      printf 'error\tproof undecided after %s s\n' "${proof_timeout}" > "${result}"
+    else
+      printf 'error\tproof failed, see %s\n' "${dir#"${root}"/}/proof.log" > "${result}"
     fi
-  elif [[ -n "${file}" ]]; then
-    if [[ ${lint_base} -eq 0 ]] && ! lint_file "${tree}" "${file}" > "${dir}/lint.log" 2>&1; then
-      printf 'dropped: does not build\tsee %s\n' "${dir#"${root}"/}/lint.log" > "${result}"
-      return
-    fi
-    limit=$((build_timeout + run_timeout))
-  else
-    limit=$((build_timeout + run_timeout))
+    rm -rf "${tree}" "${dir}/eqy/work"
+    return
+  fi
+
+  # Build
+  build_target=$(build_target_of "${test}")
+  if ! has_target "${tree}" "${test}"; then
+    printf 'error\tno make target %s\n' "${test}" > "${result}"
+    return
+  fi
+  if ! has_target "${tree}" "${build_target}"; then
+    printf 'error\tno make target %s\n' "${build_target}" > "${result}"
+    return
+  fi
+  rc=0
+  timeout "${build_timeout}" make -C "${tree}" "${build_target}" > "${dir}/build.log" 2>&1 || rc=$?
+  if [[ ${rc} -eq 124 ]]; then
+    printf 'error\tbuild time-out after %s s\n' "${build_timeout}" > "${result}"
+    return
+  elif [[ ${rc} -ne 0 ]]; then
+    printf 'dropped: does not build\tsee %s\n' "${dir#"${root}"/}/build.log" > "${result}"
+    return
   fi
 
   # Run
   rc=0
-  # shellcheck disable=SC2086
-  timeout "${limit}" make ${args} "${test}" > "${dir}/test.log" 2>&1 || rc=$?
+  timeout "${run_timeout}" make -C "${tree}" "${test}" > "${dir}/test.log" 2>&1 || rc=$?
 
   local summary
   local evidence
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "${dir}/test.log" | tail -n 1 || true)
-  evidence=$(grep -m 1 -iE '^[0-9]+ passed, [1-9][0-9]* failed$|assertion failed|watchdog|%(Error|Fatal): [^ ]+\.sv:[0-9]+' \
+  evidence=$(grep -m 1 -E '^[0-9]+ passed, [1-9][0-9]* failed$|^FAIL |[Aa]ssertion failed|watchdog|%(Error|Fatal): [^ ]+\.sv:[0-9]+' \
     "${dir}/test.log" || true)
 
   if [[ ${rc} -eq 124 ]]; then
-    printf 'survived: time-out\tno result after %s s\n' "${limit}" > "${result}"
+    printf 'survived: time-out\tno result after %s s\n' "${run_timeout}" > "${result}"
   elif [[ ${rc} -ne 0 && -n "${evidence}" ]]; then
     printf 'killed\t%s\n' "${evidence}" > "${result}"
   elif [[ ${rc} -ne 0 ]]; then
-    printf 'error\ttest exited %s without a failing check\n' "${rc}" > "${result}"
-  elif [[ "${summary}" =~ ^[0-9]+\ passed,\ [1-9] ]]; then
-    printf 'killed\t%s\n' "${summary}" > "${result}"
-  elif [[ -n "${summary}" && "${summary}" != 0\ passed* ]]; then
+    printf 'error\ttest exited %s without a failing check: %s\n' "${rc}" \
+      "$(grep -v '^make' "${dir}/test.log" | tail -n 1 | cut -c 1-120)" > "${result}"
+  elif [[ -n "${evidence}" ]]; then
+    printf 'error\ttest passed with a failing check: %s\n' "${evidence}" > "${result}"
+  elif [[ "${summary}" =~ ^[1-9][0-9]*\ passed ]]; then
     printf 'survived\t%s\n' "${summary}" > "${result}"
   else
-    printf 'error\tno summary line\n' > "${result}"
+    printf 'error\ttest passed without a summary line\n' > "${result}"
   fi
 
   # Keep the logs, drop the copy
   rm -rf "${tree}"
+}
+
+# Runs one case and makes sure it leaves a result, whatever stopped it
+run_guarded() {
+  local dir=$1
+  run_case "$@" || true
+  if [[ ! -s "${dir}/result" ]]; then
+    printf 'error\trunner stopped before a result\n' > "${dir}/result"
+  fi
 }
 
 throttle() {
@@ -295,18 +365,13 @@ throttle() {
 # Row selection
 # -----------------------------------------------------------------------------
 
-declare -A skipped
 declare -A tests
 ids=()
 waived=()
 
 while IFS=$'\t' read -r id unit file line kind old new test status; do
   [[ "${id}" == "id" || -z "${id}" ]] && continue
-  if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" ${unit} "* ]]; then
-    continue
-  fi
-  if [[ " ${units_in_ci} " != *" ${unit} "* ]]; then
-    skipped[${unit}]=$((${skipped[${unit}]:-0} + 1))
+  if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" ${unit} "* && " ${selected[*]} " != *" ${id} "* ]]; then
     continue
   fi
   case "${status}" in
@@ -320,29 +385,39 @@ while IFS=$'\t' read -r id unit file line kind old new test status; do
       ;;
   esac
   ids+=("${id}")
-  tests[${test}]=1
+  [[ "${test}" == "eqy" ]] || tests[${test}]=1
 done < "${table}"
 
-for unit in $(printf '%s\n' "${!skipped[@]}" | sort); do
-  echo "${unit}: tests not in CI yet, ${skipped[${unit}]} rows skipped"
-done
+if [[ ${#waived[@]} -gt 2 ]]; then
+  echo "run_mutants: ${#waived[@]} rows waived, at most 2 are allowed" >&2
+fi
 
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
 
 # Every test runs once without a mutant, because a kill only counts against
-# a test that passes on the unchanged tree.
-for test in "${!tests[@]}"; do
+# a test that passes on the unchanged tree. Rows go first in the order of
+# their tests' length, reference runs last.
+declare -A weight=([test-itr]=3 [test-dat]=3 [test-ilvsyn]=2 [test-bdc]=2 [eqy]=2)
+
+order=$(
+  while IFS=$'\t' read -r id unit file line kind old new test status; do
+    [[ " ${ids[*]} " == *" ${id} "* ]] || continue
+    echo "${weight[${test}]:-1} ${id}"
+  done < "${table}" | sort -k1,1nr -s | cut -d' ' -f2
+)
+
+for id in ${order}; do
+  IFS=$'\t' read -r _ unit file line kind old new test status < <(grep -P "^${id}\t" "${table}")
   throttle
-  run_case "${work}/reference-${test}" "${test}" &
+  run_guarded "${work}/${id}" "${test}" "${file}" "${line}" "${old}" "${new}" &
 done
 
-while IFS=$'\t' read -r id unit file line kind old new test status; do
-  [[ " ${ids[*]} " == *" ${id} "* ]] || continue
+for test in "${!tests[@]}"; do
   throttle
-  run_case "${work}/${id}" "${test}" "${file}" "${line}" "${old}" "${new}" &
-done < "${table}"
+  run_guarded "${work}/reference-${test}" "${test}" &
+done
 
 wait
 
@@ -353,15 +428,16 @@ wait
 passed=0
 failed=0
 results="${work}/results.tsv"
-printf 'id\tunit\ttest\tstatus\tdetail\n' > "${results}"
+printf 'id\tunit\ttest\toutcome\tdetail\n' > "${results}"
 
 declare -A reference_ok
 for test in "${!tests[@]}"; do
   reference="${work}/reference-${test}/result"
-  if [[ -f "${reference}" && "$(cut -f 1 "${reference}")" == "survived" ]]; then
+  if [[ "$(cut -f 1 "${reference}")" == "survived" ]]; then
     reference_ok[${test}]=1
   else
-    echo "${test}: fails without a mutant ($(cut -f 2 "${reference}" 2> /dev/null || echo 'no result'))"
+    echo "${test}: fails without a mutant ($(cut -f 2- "${reference}"))"
+    failed=$((failed + 1))
   fi
 done
 
@@ -373,27 +449,25 @@ while IFS=$'\t' read -r id unit file line kind old new test status; do
   fi
   [[ " ${ids[*]} " == *" ${id} "* ]] || continue
 
-  outcome="error"
-  detail="no result"
-  if [[ -f "${work}/${id}/result" ]]; then
-    IFS=$'\t' read -r outcome detail < "${work}/${id}/result"
-  fi
-  if [[ -z "${reference_ok[${test}]:-}" && "${outcome}" == "killed" ]]; then
+  IFS=$'\t' read -r outcome detail < "${work}/${id}/result"
+  if [[ "${test}" != "eqy" && -z "${reference_ok[${test}]:-}" && "${outcome}" == "killed" ]]; then
     outcome="error"
     detail="${test} fails without a mutant"
   fi
+  applied=$(grep -o 'line [0-9]*' "${work}/${id}/apply.log" 2> /dev/null | head -n 1 || true)
 
-  echo "${id} ${unit} ${file}:${line} ${outcome} (${detail})"
+  echo "${id} ${unit} ${file}:${applied#line } ${test} ${outcome} (${detail})"
   printf '%s\t%s\t%s\t%s\t%s\n' "${id}" "${unit}" "${test}" "${outcome}" "${detail}" >> "${results}"
 
   case "${outcome}" in
-    killed) passed=$((passed + 1)) ;;
+    killed | equivalent) passed=$((passed + 1)) ;;
     dropped*) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done < "${table}"
 
-# Status column of the table, only for outcomes a later run can trust
+# Status column of the table. Errors are not recorded, because they say
+# nothing about the mutant.
 if [[ ${record} -eq 1 ]]; then
   python3 - "${table}" "${results}" << 'PYTHON'
 import sys

@@ -19,25 +19,33 @@ DAT_VFLAGS   := --binary --timing --assert -O2 --x-initial unique \
 DAT_UNIT_XFLAGS := --x-assign 0 -MAKEFLAGS OPT_FAST=-O1
 DAT_RAM_XFLAGS  := --x-assign unique
 
-.PHONY: dat dat_lint dat_ram dat_unit dat_unit_nf24
+.PHONY: dat build-dat dat_lint dat_ram dat_unit dat_unit_nf24 dat_ram_bin dat_unit_bin
 
-dat: dat_lint dat_ram dat_unit
+# The simulations run ahead of the lint, so a lint warning never hides a
+# simulation result
+dat: dat_ram dat_unit dat_lint
+
+build-dat: dat_ram_bin dat_unit_bin
 
 dat_lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(DAT_INCLUDES) --top-module sx_dat \
 	  $(DAT_RTL) $(DAT_MODELS)
 
-dat_ram:
+dat_ram_bin:
 	mkdir -p $(DAT_BUILD)/ram
 	verilator $(DAT_VFLAGS) $(DAT_RAM_XFLAGS) --top-module tb_ram --Mdir $(DAT_BUILD)/ram \
 	  $(DAT_ROOT)/dv/units/dat/tb_ram.sv $(DAT_ROOT)/rtl/sx_dat_dly.v $(DAT_RAMS) $(DAT_MODELS)
+
+dat_ram: dat_ram_bin
 	$(DAT_BUILD)/ram/Vtb_ram
 
-dat_unit:
+dat_unit_bin:
 	mkdir -p $(DAT_BUILD)/unit
 	verilator $(DAT_VFLAGS) $(DAT_UNIT_XFLAGS) --top-module tb_dat --Mdir $(DAT_BUILD)/unit \
 	  $(DAT_ROOT)/dv/units/dat/dat.vlt $(DAT_CHECKERS) $(DAT_ROOT)/dv/units/dat/tb_dat.sv \
 	  $(DAT_RTL) $(DAT_MODELS)
+
+dat_unit: dat_unit_bin
 	$(DAT_BUILD)/unit/Vtb_dat +verilator+error+limit+100000
 
 # Widest lane count, outside the default set to keep CI short

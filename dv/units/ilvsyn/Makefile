@@ -6,6 +6,7 @@ ROOT      ?= $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/ilvsyn
 VERILATOR ?= verilator
 PYTHON    ?= python3
+JOBS      ?= $(or $(ILVSYN_JOBS),4)
 
 RTL_FILES := $(ROOT)/rtl/sx_ilv.v $(ROOT)/rtl/sx_ilv_wr.v $(ROOT)/rtl/sx_ilv_rd.v \
              $(ROOT)/rtl/sx_ilv_store.v $(ROOT)/rtl/sx_syn.v $(ROOT)/rtl/sx_syn_lane.v \
@@ -14,13 +15,13 @@ CHK_FILES := $(ROOT)/dv/checkers/sx_ilv_chk.sv $(ROOT)/dv/checkers/sx_syn_chk.sv
 TB_FILE   := $(ROOT)/dv/units/ilvsyn/sx_ilvsyn_tb.sv
 INCLUDES  := -I$(ROOT)/rtl/include -I$(ROOT)/rtl/tables
 VFLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial unique --unroll-count 4 \
-             -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j 4 --top-module sx_ilvsyn_tb
+             -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 -j $(JOBS) --top-module sx_ilvsyn_tb
 
 # test:pattern
 SYN_RUNS  := full:full gear:gear gaps:gaps random:random fill:full reset:gear ports:full
 REM_RUNS  := rem_full:full rem_gear:gear
 
-.PHONY: all test lint clean vectors
+.PHONY: all build test lint clean vectors
 
 all: test
 
@@ -40,7 +41,9 @@ $(BUILD)/rem/Vsx_ilvsyn_tb: $(RTL_FILES) $(CHK_FILES) $(TB_FILE)
 	$(VERILATOR) $(VFLAGS) $(INCLUDES) -GTX=1 -GMODE=1 --Mdir $(BUILD)/rem \
 	  $(RTL_FILES) $(CHK_FILES) $(TB_FILE)
 
-test: $(BUILD)/vec/stamp $(BUILD)/syn/Vsx_ilvsyn_tb $(BUILD)/rem/Vsx_ilvsyn_tb
+build: $(BUILD)/vec/stamp $(BUILD)/syn/Vsx_ilvsyn_tb $(BUILD)/rem/Vsx_ilvsyn_tb
+
+test: build
 	@status=0; runs_passed=0; runs_failed=0; \
 	for run in $(addprefix syn/,$(SYN_RUNS)) $(addprefix rem/,$(REM_RUNS)); do \
 	  build=$${run%%/*}; rest=$${run#*/}; t=$${rest%%:*}; p=$${rest##*:}; \

@@ -3,18 +3,22 @@
 # =============================================================================
 
 ITR_BUILD := build/itr
+ITR_JOBS  ?= 8
 ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v rtl/sx_itr_xq.v \
              rtl/sx_itr_scan.v
 
-.PHONY: test-itr test-itr-all lint-itr elab-itr sizing-itr
+.PHONY: test-itr test-itr-all build-itr lint-itr elab-itr sizing-itr
 
 # Pairs 4x4 and 6x8, about two minutes on 8 cores
 test-itr:
-	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD)
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS)
+
+build-itr:
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --build-only
 
 # Adds the 3x3 pair
 test-itr-all:
-	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --pairs "4,4;6,8;3,3"
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "4,4;6,8;3,3"
 
 lint-itr:
 	verilator --lint-only -Wall -Irtl/include -Irtl/tables --top-module sx_itr \

@@ -24,13 +24,14 @@ FIRST_START = 100
 ITR_DEADLINE = 4800 - 2 - 64
 HALF_DRAIN = 64
 SCAN_CYCLES = 48
+BOTH_GAP = 360
 
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
 
 
-def build(iterations, engines, build_root):
+def build(iterations, engines, build_root, jobs):
     out = os.path.join(build_root, f"i{iterations}_e{engines}")
     os.makedirs(out, exist_ok=True)
     bdc = os.path.join(ROOT, "rtl", "sx_bdc.v")
@@ -41,7 +42,7 @@ def build(iterations, engines, build_root):
             "sx_itr_scan.v")]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-O1", "--x-assign", "unique",
            "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "8", "-CFLAGS", "-O0", "--output-split", "5000",
+           "-j", str(jobs), "-CFLAGS", "-O0", "--output-split", "5000",
            f"-I{ROOT}/rtl/include", f"-I{ROOT}/rtl/tables",
            f"-GITERATIONS={iterations}", f"-GDEC_ENGINES={engines}",
            "--top-module", "tb_sx_itr", "--Mdir", os.path.join(out, "obj"),
@@ -56,9 +57,10 @@ def build(iterations, engines, build_root):
     return os.path.join(out, "obj", "sim")
 
 
-def build_map(build_root):
+def build_map(build_root, jobs):
     out = os.path.join(build_root, "map")
     cmd = ["verilator", "--binary", "--timing", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+           "-j", str(jobs),
            "-CFLAGS", "-O1", f"-I{ROOT}/rtl/include", "--top-module", "tb_sx_itr_map",
            "--Mdir", os.path.join(out, "obj"), "-o", "sim",
            os.path.join(ROOT, "rtl", "sx_itr_map.v"), os.path.join(HERE, "tb_sx_itr_map.sv")]
@@ -119,7 +121,7 @@ def burst_errors(rows):
 
 def scenario(name, iterations, engines):
     rng = np.random.default_rng({"ber": 11, "flush": 12, "bank": 13, "burst": 14,
-                                 "late": 15, "wide": 16, "heavy": 17}[name])
+                                 "late": 15, "wide": 16, "heavy": 17, "both": 18}[name])
     sfs = []
     if name in ("ber", "wide"):
         count = 4 if name == "ber" else 2
@@ -156,6 +158,15 @@ def scenario(name, iterations, engines):
         start = FIRST_START + SF_PITCH
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 16, start,
                               done=start - 1 + ITR_DEADLINE - 40))
+    elif name == "both":
+        # Both sets become pending on one edge. The first superframe's syndromes
+        # are held back, and the second one's decision waits behind a line gap,
+        # so the older set must be run first and the other one after it.
+        start = FIRST_START + SF_PITCH
+        ready = start + SF_WORDS + BOTH_GAP
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 0, FIRST_START, done=ready))
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 0, 16, start))
+        sfs[1].end = ready
     end = max(sf.done for sf in sfs) + 2 * iterations * (-(-512 // engines) + HALF_DRAIN) + 400
     return sfs, end
 
@@ -200,7 +211,7 @@ class Tally:
             print(f"FAIL {label} {detail}")
 
 
-def check_case(tally, tag, name, iterations, sfs, out):
+def check_case(tally, tag, name, iterations, engines, sfs, out):
     errs = out.get("ERR", [])
     tally.check(f"{tag} protocol", not errs, " ".join(" ".join(e) for e in errs[:5]))
     stat = out.get("STAT", [])
@@ -259,7 +270,19 @@ def check_case(tally, tag, name, iterations, sfs, out):
                     f"{sum(1 for a, b in zip(got_syn, syn[0] + syn[1]) if a != b)} differ")
         tally.check(f"{label} applied flips", flips[k] == collections.Counter(exp_flips),
                     f"got {sum(flips[k].values())} expected {len(exp_flips)}")
-        if name == "late":
+        if name == "both":
+            print(f"  {label}: {skips[k]} halves skipped, scan {scans.get(k)}")
+            if k == 0:
+                fits = (sf.start - 1 + ITR_DEADLINE - sf.done) // (-(-512 // engines) + HALF_DRAIN)
+                tally.check(f"{label} skipped halves", skips[k] == 2 * iterations - fits,
+                            f"{skips[k]}")
+                tally.check(f"{label} scan skipped", k not in scans)
+            else:
+                tally.check(f"{label} no skip", skips[k] == 0, f"{skips[k]}")
+                tally.check(f"{label} scan", scans.get(k) == scan, f"{scans.get(k)} {scan}")
+                order = [int(k) for k, _ in out.get("DEC", [])]
+                tally.check(f"{tag} older set first", order == [0, 1], f"{order[:8]}")
+        elif name == "late":
             print(f"  {label}: {skips[k]} halves skipped, scan {scans.get(k)}")
             if k == 0:
                 tally.check(f"{label} skipped halves", skips[k] == 3, f"{skips[k]}")
@@ -277,20 +300,20 @@ def check_case(tally, tag, name, iterations, sfs, out):
 # -----------------------------------------------------------------------------
 
 SCENARIOS = {
-    (4, 4): ["ber", "flush", "bank", "burst", "late", "heavy"],
+    (4, 4): ["ber", "flush", "bank", "burst", "late", "heavy", "both"],
     (6, 8): ["wide", "bank", "burst"],
     (3, 3): ["wide"],
 }
 DEFAULT_PAIRS = "4,4;6,8"
 
 
-def run_pair(pair, names, build_root):
+def run_pair(pair, names, build_root, jobs, build_only):
     """Build one parameter pair and run its scenarios, returning the check results."""
     iterations, engines = pair
     tally = Tally()
-    sim = build(iterations, engines, build_root)
+    sim = build(iterations, engines, build_root, jobs)
     tally.check(f"build i{iterations} e{engines}", sim is not None)
-    if sim is None:
+    if sim is None or build_only:
         return tally
     for name in names:
         tag = f"i{iterations}e{engines}-{name}"
@@ -302,7 +325,7 @@ def run_pair(pair, names, build_root):
         ok = res.returncode == 0 and os.path.exists(os.path.join(case_dir, "out.txt"))
         tally.check(f"{tag} run", ok, res.stdout[-2000:] + res.stderr[-2000:])
         if ok:
-            check_case(tally, tag, name, iterations, sfs, read_out(case_dir))
+            check_case(tally, tag, name, iterations, engines, sfs, read_out(case_dir))
     return tally
 
 
@@ -310,6 +333,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "itr"))
     parser.add_argument("--pairs", default=DEFAULT_PAIRS)
+    parser.add_argument("--jobs", type=int, default=8, help="Verilator build jobs per pair")
+    parser.add_argument("--build-only", action="store_true")
     args = parser.parse_args()
     tally = Tally()
 
@@ -318,11 +343,12 @@ def main():
     pairs = [p for p in SCENARIOS
              if args.pairs == "all" or f"{p[0]},{p[1]}" in args.pairs.split(";")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + 1) as pool:
-        map_job = pool.submit(build_map, args.build)
-        jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build) for p in pairs]
+        map_job = pool.submit(build_map, args.build, args.jobs)
+        jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build, args.jobs, args.build_only)
+                for p in pairs]
         map_sim = map_job.result()
         tally.check("build map", map_sim is not None)
-        if map_sim is not None:
+        if map_sim is not None and not args.build_only:
             res = subprocess.run([map_sim], capture_output=True, text=True, timeout=120)
             tally.check("map exhaustive",
                         res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
@@ -332,7 +358,10 @@ def main():
             tally.passed += result.passed
             tally.failed += result.failed
 
-    print(f"{tally.passed} passed, {tally.failed} failed")
+    if args.build_only:
+        print(f"build: {tally.passed} built, {tally.failed} failed")
+    else:
+        print(f"{tally.passed} passed, {tally.failed} failed")
     return 1 if tally.failed else 0
 
 
