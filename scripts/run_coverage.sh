@@ -1,0 +1,139 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_coverage.sh : line, branch and cover-point coverage of the CI tests
+# =============================================================================
+# usage: scripts/run_coverage.sh [TARGET...]
+set -euo pipefail
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+work="${root}/build/coverage"
+tree="${work}/tree"
+data="${work}/data"
+jobs=${COVERAGE_JOBS:-4}
+build_jobs=${COVERAGE_BUILD_JOBS:-2}
+
+# Unit and top-level tests of make test that simulate the RTL with Verilator.
+# test-xprop runs on Icarus and the table, code and model checks simulate no
+# RTL, so they are not part of the figures.
+default_tests="test-bdc test-bdc-smoke test-ilvsyn test-itr test-dat test-enc test-aln test-csr
+  test-xchk tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-bank tb-top-miscorr
+  tb-top-toggle tb-top-reset tb-top-gaps-full tb-top-gaps-maxgap tb-top-gaps-fourfive
+  tb-top-target4 tb-rxc-ber tb-rxc-burst tb-rxc-bank tb-rxc-miscorr tb-rxc-flush tb-rxc-ones
+  tb-rxc-reset tb-rxc-gaps-full tb-rxc-gaps-nominal tb-rxc-gaps-maxgap tb-rxc-gaps-sfgap"
+tests=("$@")
+if [[ ${#tests[@]} -eq 0 ]]; then
+  read -r -a tests <<< "$(tr '\n' ' ' <<< "${default_tests}")"
+fi
+
+fail() {
+  echo "coverage: $1" >&2
+  exit 1
+}
+
+for tool in git make python3 verilator verilator_coverage; do
+  command -v "${tool}" > /dev/null || fail "${tool} not found"
+done
+
+start=$(date +%s)
+rm -rf "${work}"
+mkdir -p "${tree}" "${data}" "${work}/logs"
+
+# -----------------------------------------------------------------------------
+# Tree copy with the coverage wrapper first on PATH
+# -----------------------------------------------------------------------------
+
+(
+  cd "${root}"
+  git ls-files --cached --others --exclude-standard -z |
+    python3 -c '
+import os, sys
+names = sys.stdin.buffer.read().split(b"\0")
+sys.stdout.buffer.write(b"\0".join(n for n in names if n and os.path.isfile(n)))
+' |
+    tar --null -T - -cf -
+) | tar -xf - -C "${tree}"
+
+export SX_COV_VERILATOR
+SX_COV_VERILATOR=$(command -v verilator)
+export SX_COV_DIR="${data}"
+export PATH="${tree}/dv/coverage:${PATH}"
+export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
+export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+# The top-level binaries are built once before their tests fan out
+builds=()
+for test in "${tests[@]}"; do
+  case "${test}" in
+    tb-top-target4) builds+=("build-tb-top-target4") ;;
+    tb-top-*) builds+=("build-tb-top-loop") ;;
+    tb-rxc-*) builds+=("build-tb-rxc-ber") ;;
+  esac
+done
+if [[ ${#builds[@]} -gt 0 ]]; then
+  read -r -a builds <<< "$(printf '%s\n' "${builds[@]}" | sort -u | tr '\n' ' ')"
+fi
+
+status="${work}/tests.tsv"
+: > "${status}"
+run_one() {
+  local test=$1
+  local rc=0
+  local begin
+  begin=$(date +%s)
+  make -C "${tree}" --no-print-directory "${test}" > "${work}/logs/${test}.log" 2>&1 || rc=$?
+  printf '%s\t%s\t%s\n' "${test}" "${rc}" "$(($(date +%s) - begin))" >> "${status}"
+  echo "${test}: exit ${rc}"
+}
+
+throttle() {
+  while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
+    wait -n || true
+  done
+}
+
+for target in "${builds[@]}"; do
+  throttle
+  run_one "${target}" &
+done
+for test in "${tests[@]}"; do
+  case "${test}" in
+    tb-*) continue ;;
+  esac
+  throttle
+  run_one "${test}" &
+done
+wait
+for test in "${tests[@]}"; do
+  case "${test}" in
+    tb-*) ;;
+    *) continue ;;
+  esac
+  throttle
+  run_one "${test}" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Merge and report
+# -----------------------------------------------------------------------------
+
+shopt -s nullglob
+files=("${data}"/*.dat)
+[[ ${#files[@]} -gt 0 ]] || fail "no coverage data written"
+verilator_coverage --write "${work}/merged.dat" "${files[@]}" > "${work}/logs/merge.log" 2>&1 ||
+  fail "verilator_coverage could not merge, see ${work}/logs/merge.log"
+
+elapsed=$(($(date +%s) - start))
+python3 "${root}/scripts/coverage_report.py" \
+  --merged "${work}/merged.dat" \
+  --tests "${status}" \
+  --runs "${#files[@]}" \
+  --exclusions "${root}/dv/coverage/exclusions.txt" \
+  --checker "${root}/dv/checkers/sx_cov.sv" \
+  --seconds "${elapsed}" \
+  --report "${work}/report.txt"
