@@ -16,9 +16,9 @@ test-itr:
 build-itr:
 	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --build-only
 
-# Adds the 3x3 pair
+# Adds the 3x3 pair and the reduced layouts of 64 and 32 rows
 test-itr-all:
-	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "4,4;6,8;3,3"
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "4,4;6,8;3,3;4,4,64;2,8,32"
 
 lint-itr:
 	verilator --lint-only -Wall -Irtl/include -Irtl/tables --top-module sx_itr \
