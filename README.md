@@ -27,8 +27,9 @@ registers sit on APB. The RTL is Verilog-2005 for ASAP7.
   m1·m3·m5·(x^2+x+1), slope generator m1*·m3*·m5*·(x^2+1), diagonal slope map,
   extra parity solved so that both codes close over the superframe.
 * Encoder with two remainder sets, a constant XOR-network solver over a
-  rotating sub-block register (519 cycles a superframe), parity pages and
-  zero fill of the FEC fields when FEC is off.
+  rotating sub-block register (519 cycles a superframe), parity pages with
+  ready flags, and zero fill of the FEC fields when FEC is off or the
+  superframe is late.
 * Decoder with a fixed schedule of 2·ITERATIONS half-iterations and a final
   scan, DEC_ENGINES closed-form t=3 engines, pipelined admission into
   per-bank correction FIFOs, cross-syndrome read-modify-write with bypass, and
@@ -86,8 +87,11 @@ unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
 with read_slang, slang, Icarus Verilog, gcc and Python 3.
 
 Targets outside CI: `make test-long` (target 3 and the BER curve), `make
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep) and
-`make tables` (regenerate the constant tables).
+synth` (ASAP7 synthesis and timing), `make params` (parameter sweep),
+`make tb-params` (the top-level BER 1e-3 loop test at the parameter corners,
+each with its own build, and the illegal pair rejected), `make tb-late`
+(the top-level late-superframe, line-stop and control-edge tests, see known
+issue 13) and `make tables` (regenerate the constant tables).
 
 ## Measured results
 
@@ -127,12 +131,29 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_itr against an independent Python schedule, queue overflow, same-bank bursts | 170 passed | `test-itr` |
 | sx_dat delay, gap restart, flip landing | 20 passed | `test-dat` |
 | sx_enc codeword closure and FEC fields against an independent Python encoder | 9 passed | `test-enc` |
-| aligners and registers | 46 and 12 passed | `test-aln`, `test-csr` |
+| aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
 | aligner leaves reset with every output known (Icarus, from X) | passed | `test-xprop` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
+
+Late superframes, line stops and CTRL writes at their sampling edges are
+checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4. The model
+takes the edge of every sampled word, so it applies the late-superframe
+limits and the CTRL capture edges of the interface specification. Each test
+compares every line_tx and sys_rx word, every counter and, at the top, ALARM
+with the model. The source of each test ends inside a superframe, which is
+therefore flushed on receive and late on transmit and is counted as such.
+
+| check | result | make target |
+|---|---|---|
+| receive core, line stopped for 3,000, 17,000 and 40,000 cycles after a superframe's last word at BER 1e-3 | passed, the stopped superframe flushed, later words bit-exact | `tb-rxc-linestop-3000`, `-17000`, `-40000` (in `make test`) |
+| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 15 skipped and 2 flushed as planned | `tb-rxc-linestop-limits` (in `make test`) |
+| top, the same line stops and limits created by pausing sys_tx, BER 1e-3 | words, counters and ALARM equal the model (17 skipped, 3 flushed, UNCORR rows of the one-half schedule counted), failed on bound assertions (known issue 13) | `tb-top-linestop-*` (`make tb-late`) |
+| top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late superframe with FEC off, clean superframes after each | words, counters and ALARM equal the model, 4 late superframes counted, all 768 FEC fields of the 3 planned late ones zero, parity sent in the 5 others, failed on bound assertions (known issue 13) | `tb-top-txlate` (`make tb-late`) |
+| top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | words, counters and ALARM equal the model, failed on one bound assertion (known issue 13) | `tb-top-ctrledge` (`make tb-late`) |
+| top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8), (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check | CORNERS_RESULT | `make tb-params` |
 
 Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
 ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
@@ -148,15 +169,17 @@ counts no wire capacitance, so it is optimistic.
 | sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 |
 | sx_dat | 387,361 | −2,579 | +413 |
-| sx_enc | 570,264 | −5,661 | not run |
+| sx_enc | 571,662 | +532 | +427 |
 | sx_aln_rx | 9,258 | −4,200 | +275 |
 | sx_aln_tx | 442 | +1,208 | +1,285 |
 | sx_csr | 3,013 | +570 | +586 |
 
 Every negative figure as mapped is a register output or gate driving
 hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
-1,828 ps on its own output). The sx_enc figure is set by a
-read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
+1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
+remainder lanes of its sx_syn shared one read request, which Yosys merged
+into one read-enable flop per set with 1,248 loads. Each lane now has its
+own request register.
 The sx_dat figure after repair was taken with the commands of
 `syn/repair.sh` before they were placed there.
 
@@ -165,11 +188,9 @@ The sx_dat figure after repair was taken with the commands of
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat,
-   sx_enc and sx_aln_rx (see the synthesis table). After repair_design the
-   measured units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
-   has no repaired figure yet, and the sx_enc path through the merged sx_syn
-   read-request flop is not fixed.
+1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat and
+   sx_aln_rx (see the synthesis table). After repair_design the measured
+   units meet 1,875 ps, but that step counts no wire capacitance.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
    tree was measured.
@@ -193,8 +214,9 @@ The items below are open. Each is a known gap, not a passing check.
    and m23) are dropped or unusable because timing fixes rewrote their
    lines, and no new draw has replaced them.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
-   superframe starts, so a RX_BYPASS write at its sampling edge is not
-   tested at the top (TX_FEC_EN at its sampling edge is, in `test-xchk`).
+   superframe starts. Writes at the sampling edges of RX_BYPASS and
+   TX_FEC_EN are tested at the top by `tb-top-ctrledge`, which is outside
+   CI (known issue 13).
 8. `make ci` took 12 minutes on 8 cores from a clean clone, above the
    ten-minute aim, mostly in Verilator C++ compiles of the wide testbenches.
 9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
@@ -204,3 +226,17 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+12. `make test-enc-late` (the encoder unit case of late superframes, outside
+    CI) fails. Its own checks pass (zero fill, the late event at t119 +
+    D_enc, both sides of SX_TX_LATE_SPAN), but the assertion
+    a_page_not_in_use of the encoder checker fires, because a late
+    superframe leaves its page to the solver while the mux is still in it.
+    That assertion must allow for late superframes.
+13. The top-level tests of `make tb-late` fail on bound checker assertions
+    alone, while every word, counter and ALARM equals the model.
+    a_page_not_in_use of the encoder checker fires whenever a solve writes
+    the page of a superframe whose word 0 has already left, which a sys_tx
+    pause after word 0 or a late superframe causes, and a_apb_error_unmapped
+    of the top checker still treats CNT_TX_LATE (0x048) as unmapped. These
+    tests stay outside CI until the checkers follow the interface
+    specification.
