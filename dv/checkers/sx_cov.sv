@@ -98,49 +98,49 @@ endmodule
 module sx_itr_sched_cov (
     input logic       clk,
     input logic       rst_n,
-    input logic [3:0] half_q,
-    input logic       skip_q,
-    input logic       scan_end_q,
-    input logic       decoded_q,
+    input logic       start_q,
+    input logic [3:0] start_halves_q,
+    input logic       start_scan_q,
     input logic       sched_flushed_q,
-    input logic [1:0] set_pending_q,
+    input logic [1:0] set_ready,
     input logic       ilv_sf_start,
     input logic       csr_rx_bypass
 );
 
-  // A skip pulse comes with the index already advanced past the skipped half
+  // A schedule runs its first start_halves_q halves and skips the rest, so
+  // half h is skipped when fewer than h + 1 halves run
   c_skip_half_0 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd0);
 
   c_skip_half_1 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd2);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd1);
 
   c_skip_half_2 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd2);
 
   c_skip_half_3 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd3);
 
   c_skip_half_4 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd5);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd4);
 
   c_skip_half_5 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd6);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd5);
 
   c_skip_half_6 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd7);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd6);
 
   c_skip_half_7 :
-  cover property (@(posedge clk) disable iff (!rst_n) skip_q && half_q == 4'd8);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && start_halves_q <= 4'd7);
 
   c_skip_scan :
-  cover property (@(posedge clk) disable iff (!rst_n) decoded_q && !scan_end_q);
+  cover property (@(posedge clk) disable iff (!rst_n) start_q && !start_scan_q);
 
   c_flush :
   cover property (@(posedge clk) disable iff (!rst_n) sched_flushed_q);
 
-  c_both_sets_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) set_pending_q == 2'b11);
+  c_both_sets_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) set_ready == 2'b11);
 
   // The bit is sampled with ilv_sf_start. A write completing on that edge
   // shows as a new value one edge later.
@@ -158,8 +158,12 @@ module sx_enc_cov (
     input logic rst_n,
     input logic aln_tx_valid,
     input logic aln_tx_sfs,
-    input logic csr_tx_fec_en
+    input logic csr_tx_fec_en,
+    input logic enc_tx_late
 );
+
+  c_tx_late :
+  cover property (@(posedge clk) disable iff (!rst_n) enc_tx_late);
 
   c_fec_en_write_at_sample :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -244,12 +248,11 @@ bind sx_dat_fq sx_dat_fq_cov u_sx_dat_fq_cov (
 bind sx_itr_sched sx_itr_sched_cov u_sx_itr_sched_cov (
     .clk            (clk),
     .rst_n          (rst_n),
-    .half_q         (4'(half_q)),
-    .skip_q         (skip_q),
-    .scan_end_q     (scan_end_q),
-    .decoded_q      (decoded_q),
+    .start_q        (start_q),
+    .start_halves_q (4'(start_halves_q)),
+    .start_scan_q   (start_scan_q),
     .sched_flushed_q(sched_flushed_q),
-    .set_pending_q  (2'(set_pending_q)),
+    .set_ready      (2'(set_ready)),
     .ilv_sf_start   (ilv_sf_start),
     .csr_rx_bypass  (csr_rx_bypass)
 );
@@ -259,7 +262,8 @@ bind sx_enc sx_enc_cov u_sx_enc_cov (
     .rst_n        (rst_n),
     .aln_tx_valid (aln_tx_valid),
     .aln_tx_sfs   (aln_tx_sfs),
-    .csr_tx_fec_en(csr_tx_fec_en)
+    .csr_tx_fec_en(csr_tx_fec_en),
+    .enc_tx_late  (enc_tx_late)
 );
 
 bind sx_aln_rx sx_aln_rx_cov u_sx_aln_rx_cov (
