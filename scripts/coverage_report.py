@@ -86,6 +86,8 @@ def read_exclusions(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--merged", required=True)
+    parser.add_argument("--merged-all", required=True)
+    parser.add_argument("--late", default="")
     parser.add_argument("--tests", required=True)
     parser.add_argument("--runs", type=int, required=True)
     parser.add_argument("--exclusions", required=True)
@@ -103,12 +105,16 @@ def main():
         for text in handle.read().splitlines():
             test, rc, seconds = text.split("\t")
             results.append((test, int(rc), int(seconds)))
+    late = set(args.late.split())
     out.append("Tests and builds                    result        seconds")
-    for test, rc, seconds in sorted(results):
-        out.append(f"  {test:<32} {'passed' if rc == 0 else f'FAILED ({rc})':<12} {seconds:>6}")
-        if rc != 0:
+    for test, rc, seconds in results:
+        note = "  (outside make test)" if test in late else ""
+        out.append(f"  {test:<32} {'passed' if rc == 0 else f'FAILED ({rc})':<12} "
+                   f"{seconds:>6}{note}")
+        # A failing late test only loses its data, which the cover points show
+        if rc != 0 and test not in late:
             failures.append(f"{test} failed")
-    out.append(f"  {args.runs} simulation runs wrote coverage data")
+    out.append(f"  {args.runs} simulation runs of passing tests merged")
     out.append("")
 
     points, spans = read_points(args.merged)
@@ -179,15 +185,23 @@ def main():
         if key[0] == "user" and key[1].endswith("sx_cov.sv"):
             hits[key[2]] += count
             seen.add(key[2])
-    out.append("Cover points                       hits")
+    all_points, _ = read_points(args.merged_all)
+    hits_all = collections.Counter()
+    for key, count in all_points.items():
+        if key[0] == "user" and key[1].endswith("sx_cov.sv"):
+            hits_all[key[2]] += count
+    out.append("Cover points                     hits   with failing tests")
     for name in names:
         if name not in seen:
-            out.append(f"  {name:<30} not in any build")
+            out.append(f"  {name:<30} not in any passing build")
             failures.append(f"cover point {name} not built")
         else:
-            out.append(f"  {name:<30} {hits[name]:>8}{'' if hits[name] else '   NOT HIT'}")
+            mark = "" if hits[name] else "   NOT HIT"
+            out.append(f"  {name:<30} {hits[name]:>6} {hits_all[name]:>8}{mark}")
             if hits[name] == 0:
-                failures.append(f"cover point {name} not hit")
+                failures.append(f"cover point {name} not hit by a passing test"
+                                + (f" ({hits_all[name]} hits in failing tests)"
+                                   if hits_all[name] else ""))
     out.append("")
 
     # Uncovered RTL, for the reader

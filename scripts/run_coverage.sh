@@ -12,18 +12,34 @@ data="${work}/data"
 jobs=${COVERAGE_JOBS:-4}
 build_jobs=${COVERAGE_BUILD_JOBS:-2}
 
-# Unit and top-level tests of make test that simulate the RTL with Verilator.
-# test-xprop runs on Icarus and the table, code and model checks simulate no
-# RTL, so they are not part of the figures.
-default_tests="test-bdc test-bdc-smoke test-ilvsyn test-itr test-dat test-enc test-aln test-csr
-  test-xchk tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-bank tb-top-miscorr
+# Unit tests of make test that simulate the RTL with Verilator, and a subset
+# of its top-level tests. test-xprop runs on Icarus and the table, code and
+# model checks simulate no RTL, so they are not measured. The top-level
+# subset keeps the run near ten minutes: it leaves out tb-top-target4, which
+# needs a third build, and the tests that repeat a feature under other gaps.
+# The late tests outside CI are run for the cover points that no CI test
+# reaches, and their data is merged only while they pass.
+unit_tests="test-bdc test-bdc-smoke test-ilvsyn test-itr test-dat test-enc test-aln test-csr
+  test-xchk"
+top_tests="tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-toggle tb-top-reset
+  tb-top-gaps-maxgap tb-rxc-bank tb-rxc-miscorr tb-rxc-flush tb-rxc-ones tb-rxc-reset
+  tb-rxc-gaps-sfgap tb-rxc-linestop-17000 tb-rxc-linestop-limits"
+late_tests="tb-top-txlate tb-top-ctrledge"
+all_top_tests="tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-bank tb-top-miscorr
   tb-top-toggle tb-top-reset tb-top-gaps-full tb-top-gaps-maxgap tb-top-gaps-fourfive
   tb-top-target4 tb-rxc-ber tb-rxc-burst tb-rxc-bank tb-rxc-miscorr tb-rxc-flush tb-rxc-ones
-  tb-rxc-reset tb-rxc-gaps-full tb-rxc-gaps-nominal tb-rxc-gaps-maxgap tb-rxc-gaps-sfgap"
-tests=("$@")
-if [[ ${#tests[@]} -eq 0 ]]; then
-  read -r -a tests <<< "$(tr '\n' ' ' <<< "${default_tests}")"
+  tb-rxc-reset tb-rxc-gaps-full tb-rxc-gaps-nominal tb-rxc-gaps-maxgap tb-rxc-gaps-sfgap
+  tb-rxc-linestop-3000 tb-rxc-linestop-17000 tb-rxc-linestop-40000 tb-rxc-linestop-limits"
+
+# COVERAGE_TESTS=all runs every top-level test of make test
+if [[ $# -gt 0 ]]; then
+  tests=("$@")
+elif [[ "${COVERAGE_TESTS:-}" == "all" ]]; then
+  read -r -a tests <<< "$(tr '\n' ' ' <<< "${unit_tests} ${all_top_tests} ${late_tests}")"
+else
+  read -r -a tests <<< "$(tr '\n' ' ' <<< "${unit_tests} ${top_tests} ${late_tests}")"
 fi
+read -r -a late <<< "${late_tests}"
 
 fail() {
   echo "coverage: $1" >&2
@@ -55,7 +71,6 @@ sys.stdout.buffer.write(b"\0".join(n for n in names if n and os.path.isfile(n)))
 
 export SX_COV_VERILATOR
 SX_COV_VERILATOR=$(command -v verilator)
-export SX_COV_DIR="${data}"
 export PATH="${tree}/dv/coverage:${PATH}"
 export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
 export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
@@ -85,12 +100,19 @@ run_one() {
   local rc=0
   local begin
   begin=$(date +%s)
-  make -C "${tree}" --no-print-directory "${test}" > "${work}/logs/${test}.log" 2>&1 || rc=$?
+  mkdir -p "${data}/${test}"
+  SX_COV_DIR="${data}/${test}" make -C "${tree}" --no-print-directory "${test}" \
+    > "${work}/logs/${test}.log" 2>&1 || rc=$?
   printf '%s\t%s\t%s\n' "${test}" "${rc}" "$(($(date +%s) - begin))" >> "${status}"
   echo "${test}: exit ${rc}"
 }
 
+# A number written into build/coverage/jobs changes the parallel runs while
+# the script is running
 throttle() {
+  if [[ -s "${work}/jobs" ]]; then
+    jobs=$(< "${work}/jobs")
+  fi
   while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
     wait -n || true
   done
@@ -122,17 +144,30 @@ wait
 # Merge and report
 # -----------------------------------------------------------------------------
 
+# A failing test keeps its data out of the figures. The late tests are
+# merged a second time with the passing ones, so that the report can name a
+# cover point they reach.
 shopt -s nullglob
-files=("${data}"/*.dat)
-[[ ${#files[@]} -gt 0 ]] || fail "no coverage data written"
-verilator_coverage --write "${work}/merged.dat" "${files[@]}" > "${work}/logs/merge.log" 2>&1 ||
+passing=()
+everything=()
+while IFS=$'\t' read -r test rc seconds; do
+  files=("${data}/${test}"/*.dat)
+  everything+=("${files[@]}")
+  [[ ${rc} -eq 0 ]] && passing+=("${files[@]}")
+done < "${status}"
+[[ ${#passing[@]} -gt 0 ]] || fail "no coverage data written by a passing test"
+verilator_coverage --write "${work}/merged.dat" "${passing[@]}" > "${work}/logs/merge.log" 2>&1 ||
+  fail "verilator_coverage could not merge, see ${work}/logs/merge.log"
+verilator_coverage --write "${work}/merged_all.dat" "${everything[@]}" >> "${work}/logs/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see ${work}/logs/merge.log"
 
 elapsed=$(($(date +%s) - start))
 python3 "${root}/scripts/coverage_report.py" \
   --merged "${work}/merged.dat" \
+  --merged-all "${work}/merged_all.dat" \
   --tests "${status}" \
-  --runs "${#files[@]}" \
+  --late "${late[*]}" \
+  --runs "${#passing[@]}" \
   --exclusions "${root}/dv/coverage/exclusions.txt" \
   --checker "${root}/dv/checkers/sx_cov.sv" \
   --seconds "${elapsed}" \

@@ -91,7 +91,10 @@ synth` (ASAP7 synthesis and timing), `make params` (parameter sweep),
 `make tb-params` (the top-level BER 1e-3 loop test at the parameter corners,
 each with its own build, and the illegal pair rejected), `make tb-late`
 (the top-level late-superframe, line-stop and control-edge tests, see known
-issue 13) and `make tables` (regenerate the constant tables).
+issue 13), `make coverage` (line, branch and cover-point coverage of the
+RTL, see `dv/coverage/README.rst`) and `make tables` (regenerate the
+constant tables). The mutants need eqy and Yosys besides Verilator, and
+`make coverage` needs verilator_coverage.
 
 ## Measured results
 
@@ -194,8 +197,8 @@ The items below are open. Each is a known gap, not a passing check.
 2. The whole design (sx_top) has not been synthesized to the end in one
    run. `make synth` runs it last, and it did not finish in the time this
    tree was measured.
-3. `make pnr`, `make coverage` and `make formal` do not exist yet. No
-   SymbiYosys proof is written, and only sx_syn takes a reduced row count.
+3. `make pnr` and `make formal` do not exist yet. No SymbiYosys proof is
+   written, and only sx_syn takes a reduced row count.
 4. The syndrome invariant (every stored syndrome equals its codeword at each
    half-iteration boundary) and the exactly-once rule for admitted
    corrections are checked end to end, by bit-exact data and counters
