@@ -139,7 +139,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
-| mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
+| mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
 checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4. The model
@@ -208,14 +208,10 @@ The items below are open. Each is a known gap, not a passing check.
    its last word, is neither decoded nor counted as flushed. The rule that a
    missing decision at the read-out deadline flushes the superframe is not
    implemented.
-6. Mutants of sx_itr, sx_dat and sx_enc are run but not yet in CI. Of
-   their rows, m12 (sx_itr set pick when both sets are pending) and m14
-   (sx_itr refusal default, probably equivalent because the value is
-   overwritten) survive, m17 (sx_dat output valid stuck low) ends without a
-   result line the runner accepts, and m20 and m23 (sx_enc) match more than
-   one line. Seven rows (m08, m09, m13, m16, m19 and, until redrawn, m20
-   and m23) are dropped or unusable because timing fixes rewrote their
-   lines, and no new draw has replaced them.
+6. Six mutant rows are dropped because their lines are gone, and m31 to
+   m36 were drawn in their place. The sx_itr bench has no case with both
+   sets ready since the scheduler rework, so the set pick for that case is
+   not tested by it.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
    superframe starts. Writes at the sampling edges of RX_BYPASS and
    TX_FEC_EN are tested at the top by `tb-top-ctrledge`, which is outside
