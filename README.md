@@ -139,6 +139,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
+| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines, 100 % of branches, 24 of 26 cover points hit (target fails, known issue 14) | `make coverage` |
 | mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
@@ -239,3 +240,11 @@ The items below are open. Each is a known gap, not a passing check.
     of the top checker still treats CNT_TX_LATE (0x048) as unmapped. These
     tests stay outside CI until the checkers follow the interface
     specification.
+14. `make coverage` fails on two cover points. No test lets both syndrome
+    sets become ready on one edge (c_both_sets_ready), and a RX_BYPASS
+    write at its capture edge (c_bypass_write_at_sample) is reached only by
+    `tb-top-ctrledge`, which fails (known issue 13). Its run took 23 minutes
+    on the shared machine, above the aim of about 12, and it measures a
+    subset of the top-level tests (`dv/coverage/README.rst`). Verilator
+    places line points in procedural code only, so continuous assignments
+    are not in the line figure.
