@@ -32,7 +32,7 @@ def pair_dir(iterations, engines, rows):
     return f"i{iterations}_e{engines}" + ("" if rows == ref.ROWS else f"_r{rows}")
 
 
-def build(iterations, engines, rows, build_root):
+def build(iterations, engines, rows, build_root, jobs=8):
     out = os.path.join(build_root, pair_dir(iterations, engines, rows))
     os.makedirs(out, exist_ok=True)
     bdc = os.path.join(ROOT, "rtl", "sx_bdc.v")
@@ -43,7 +43,7 @@ def build(iterations, engines, rows, build_root):
             "sx_itr_scan.v")]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-O1", "--x-assign", "unique",
            "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "8", "-CFLAGS", "-O0", "--output-split", "5000",
+           "-j", str(jobs), "-CFLAGS", "-O0", "--output-split", "5000",
            f"-I{ROOT}/rtl/include", f"-I{ROOT}/rtl/tables",
            f"-GITERATIONS={iterations}", f"-GDEC_ENGINES={engines}", f"-GROWS={rows}",
            "--top-module", "tb_sx_itr", "--Mdir", os.path.join(out, "obj"),
@@ -59,10 +59,10 @@ def build(iterations, engines, rows, build_root):
     return os.path.join(out, "obj", "sim")
 
 
-def build_map(build_root, rows=512):
+def build_map(build_root, rows=512, jobs=8):
     out = os.path.join(build_root, f"map_r{rows}")
     cmd = ["verilator", "--binary", "--timing", "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-CFLAGS", "-O1", f"-I{ROOT}/rtl/include", "--top-module", "tb_sx_itr_map",
+           "-j", str(jobs), "-CFLAGS", "-O1", f"-I{ROOT}/rtl/include", "--top-module", "tb_sx_itr_map",
            f"-GROWS={rows}", "--Mdir", os.path.join(out, "obj"), "-o", "sim",
            os.path.join(ROOT, "rtl", "sx_itr_map.v"), os.path.join(HERE, "tb_sx_itr_map.sv")]
     os.makedirs(os.path.join(out, "obj"), exist_ok=True)
@@ -341,14 +341,14 @@ DEFAULT_PAIRS = "4,4;6,8"
 MAP_ROWS = (512, 64, 32)
 
 
-def run_pair(pair, names, build_root):
+def run_pair(pair, names, build_root, jobs=8, build_only=False):
     """Build one parameter set and run its scenarios, returning the check results."""
     iterations, engines, rows = pair
     tally = Tally()
-    sim = build(iterations, engines, rows, build_root)
+    sim = build(iterations, engines, rows, build_root, jobs)
     tag_pair = pair_dir(iterations, engines, rows).replace("_", "")
     tally.check(f"build {tag_pair}", sim is not None)
-    if sim is None:
+    if sim is None or build_only:
         return tally
     for name in names:
         tag = f"{tag_pair}-{name}"
@@ -368,6 +368,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "itr"))
     parser.add_argument("--pairs", default=DEFAULT_PAIRS)
+    parser.add_argument("--jobs", type=int, default=8, help="Verilator build jobs per pair")
+    parser.add_argument("--build-only", action="store_true")
     args = parser.parse_args()
     tally = Tally()
 
@@ -378,12 +380,13 @@ def main():
 
     pairs = [p for p in SCENARIOS if args.pairs == "all" or key(p) in args.pairs.split(";")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + len(MAP_ROWS)) as pool:
-        map_jobs = {rows: pool.submit(build_map, args.build, rows) for rows in MAP_ROWS}
-        jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build) for p in pairs]
+        map_jobs = {rows: pool.submit(build_map, args.build, rows, args.jobs) for rows in MAP_ROWS}
+        jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build, args.jobs, args.build_only)
+                for p in pairs]
         for rows, map_job in map_jobs.items():
             map_sim = map_job.result()
             tally.check(f"build map {rows} rows", map_sim is not None)
-            if map_sim is not None:
+            if map_sim is not None and not args.build_only:
                 res = subprocess.run([map_sim], capture_output=True, text=True, timeout=120)
                 tally.check(f"map exhaustive {rows} rows",
                             res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
@@ -393,7 +396,10 @@ def main():
             tally.passed += result.passed
             tally.failed += result.failed
 
-    print(f"{tally.passed} passed, {tally.failed} failed")
+    if args.build_only:
+        print(f"build: {tally.passed} checks passed, {tally.failed} failed")
+    else:
+        print(f"{tally.passed} passed, {tally.failed} failed")
     return 1 if tally.failed else 0
 
 

@@ -97,6 +97,10 @@ synth` (ASAP7 synthesis and timing), `make params` (parameter sweep), `make
 tables` (regenerate the constant tables) and `make formal` (SymbiYosys
 proofs, described in `formal/README.rst`, with `make formal-long` for the
 shipped sizes and `make formal-known` for the failing proof).
+issue 13), `make coverage` (line, branch and cover-point coverage of the
+RTL, see `dv/coverage/README.rst`) and `make tables` (regenerate the
+constant tables). The mutants need eqy and Yosys besides Verilator, and
+`make coverage` needs verilator_coverage.
 
 ## Measured results
 
@@ -143,6 +147,8 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `make formal` (outside CI) |
 | mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
+| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines, 100 % of branches, 24 of 26 cover points hit (target fails, known issue 14) | `make coverage` |
+| mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
 checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4. The model
@@ -202,6 +208,8 @@ The items below are open. Each is a known gap, not a passing check.
    tree was measured.
 3. `make pnr` and `make coverage` do not exist yet. `make formal` is not
    part of `make ci`.
+3. `make pnr` and `make formal` do not exist yet. No SymbiYosys proof is
+   written, and only sx_syn takes a reduced row count.
 4. The syndrome invariant (every stored syndrome equals its codeword at each
    half-iteration boundary) and the exactly-once rule for admitted
    corrections are checked end to end, by bit-exact data and counters
@@ -211,14 +219,10 @@ The items below are open. Each is a known gap, not a passing check.
    its last word, is neither decoded nor counted as flushed. The rule that a
    missing decision at the read-out deadline flushes the superframe is not
    implemented.
-6. Mutants of sx_itr, sx_dat and sx_enc are run but not yet in CI. Of
-   their rows, m12 (sx_itr set pick when both sets are pending) and m14
-   (sx_itr refusal default, probably equivalent because the value is
-   overwritten) survive, m17 (sx_dat output valid stuck low) ends without a
-   result line the runner accepts, and m20 and m23 (sx_enc) match more than
-   one line. Seven rows (m08, m09, m13, m16, m19 and, until redrawn, m20
-   and m23) are dropped or unusable because timing fixes rewrote their
-   lines, and no new draw has replaced them.
+6. Six mutant rows are dropped because their lines are gone, and m31 to
+   m36 were drawn in their place. The sx_itr bench has no case with both
+   sets ready since the scheduler rework, so the set pick for that case is
+   not tested by it.
 7. The top-level toggle test keeps CTRL writes at least 16 words away from
    superframe starts. Writes at the sampling edges of RX_BYPASS and
    TX_FEC_EN are tested at the top by `tb-top-ctrledge`, which is outside
@@ -256,3 +260,11 @@ The items below are open. Each is a known gap, not a passing check.
     flip, and prove sx_syn on one lane with the Horner port on the other
     set. The queue and admission proofs are composed by their shared
     assumptions, not in one harness.
+14. `make coverage` fails on two cover points. No test lets both syndrome
+    sets become ready on one edge (c_both_sets_ready), and a RX_BYPASS
+    write at its capture edge (c_bypass_write_at_sample) is reached only by
+    `tb-top-ctrledge`, which fails (known issue 13). Its run took 23 minutes
+    on the shared machine, above the aim of about 12, and it measures a
+    subset of the top-level tests (`dv/coverage/README.rst`). Verilator
+    places line points in procedural code only, so continuous assignments
+    are not in the line figure.
