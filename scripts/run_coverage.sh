@@ -17,19 +17,19 @@ build_jobs=${COVERAGE_BUILD_JOBS:-2}
 # model checks simulate no RTL, so they are not measured. The top-level
 # subset keeps the run near ten minutes: it leaves out tb-top-target4, which
 # needs a third build, and the tests that repeat a feature under other gaps.
-# The late tests outside CI are run for the cover points that no CI test
-# reaches, and their data is merged only while they pass.
 unit_tests="test-bdc test-bdc-smoke test-ilvsyn test-itr test-dat test-enc test-aln test-csr
   test-xchk"
 top_tests="tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-toggle tb-top-reset
   tb-top-gaps-maxgap tb-rxc-bank tb-rxc-miscorr tb-rxc-flush tb-rxc-ones tb-rxc-reset
-  tb-rxc-gaps-sfgap tb-rxc-linestop-17000 tb-rxc-linestop-limits"
-late_tests="tb-top-txlate tb-top-ctrledge"
+  tb-rxc-gaps-sfgap tb-rxc-linestop-17000 tb-rxc-linestop-limits tb-top-txlate tb-top-ctrledge"
+late_tests=""
 all_top_tests="tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-bank tb-top-miscorr
   tb-top-toggle tb-top-reset tb-top-gaps-full tb-top-gaps-maxgap tb-top-gaps-fourfive
   tb-top-target4 tb-rxc-ber tb-rxc-burst tb-rxc-bank tb-rxc-miscorr tb-rxc-flush tb-rxc-ones
   tb-rxc-reset tb-rxc-gaps-full tb-rxc-gaps-nominal tb-rxc-gaps-maxgap tb-rxc-gaps-sfgap
-  tb-rxc-linestop-3000 tb-rxc-linestop-17000 tb-rxc-linestop-40000 tb-rxc-linestop-limits"
+  tb-rxc-linestop-3000 tb-rxc-linestop-17000 tb-rxc-linestop-40000 tb-rxc-linestop-limits
+  tb-top-txlate tb-top-ctrledge tb-top-linestop-3000 tb-top-linestop-17000 tb-top-linestop-40000
+  tb-top-linestop-limits"
 
 # COVERAGE_TESTS=all runs every top-level test of make test
 if [[ $# -gt 0 ]]; then

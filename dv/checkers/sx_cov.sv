@@ -139,8 +139,11 @@ module sx_itr_sched_cov (
   c_flush :
   cover property (@(posedge clk) disable iff (!rst_n) sched_flushed_q);
 
-  c_both_sets_ready :
-  cover property (@(posedge clk) disable iff (!rst_n) set_ready == 2'b11);
+  // A set becomes ready no earlier than 2,199 edges after its first word,
+  // and the schedule of the set before it ends sooner, so two ready sets
+  // would mean a lost schedule. This is an assertion, not a cover point.
+  a_one_set_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) set_ready != 2'b11);
 
   // The bit is sampled with ilv_sf_start. A write completing on that edge
   // shows as a new value one edge later.
