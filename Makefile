@@ -28,7 +28,12 @@ UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvs
 .PHONY: ci test test-long lint elab synth params mutants coverage tables test-tables test-ilvsyn \
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long
 
-ci: lint elab test mutants
+# The long checks follow the tests one at a time, so that their builds
+# never share the machine with the test builds.
+ci: lint elab test
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory mutants
 
 test: $(UNIT_TESTS) tb-test
 	@echo "test: all unit and top-level tests passed"
