@@ -108,6 +108,7 @@ module tb_aln_xprop;
       .aln_rx_lom      (aln_rx_lom),
       .aln_tx_framed   (aln_tx_framed),
       .aln_tx_sof_err  (aln_tx_sof_err),
+      .enc_tx_late     (1'b0),
       .itr_drop_cnt    (5'd0),
       .itr_skip        (1'b0),
       .itr_scan_valid  (1'b0),
