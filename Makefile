@@ -25,7 +25,7 @@ include dv/tb/tb.mk
 UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
               test-dat test-enc test-aln test-csr test-xprop test-xchk
 
-.PHONY: ci test test-long lint elab synth params mutants tables test-tables test-ilvsyn test-enc \
+.PHONY: ci test test-long lint elab synth pnr params mutants tables test-tables test-ilvsyn test-enc \
         test-dat test-aln test-csr test-xprop
 
 ci: lint elab test mutants
@@ -85,6 +85,10 @@ params:
 
 synth:
 	bash syn/synth_all.sh
+
+# Layout of the units through the platform flow, PNR_UNITS picks a subset
+pnr:
+	bash syn/pnr/run.sh $(PNR_UNITS)
 
 mutants:
 	bash scripts/run_mutants.sh

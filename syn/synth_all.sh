@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# synth_all.sh : synthesize and time every unit, then the top
+# synth_all.sh : synthesize and time every unit, then the linked top
 # =============================================================================
 set -euo pipefail
 
@@ -27,14 +27,19 @@ for unit in "${!lists[@]}"; do
   echo "$unit"
 done | xargs -P "$jobs" -I{} bash -c "(SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} && bash $root/syn/repair.sh {}) > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
 
-# Whole design
+# Whole design, linked from the unit netlists. The flat synthesis of sx_top
+# runs only when asked for with SYNTH_FLAT_TOP=1, because it does not finish
+# in a working day.
+fail=0
 if [ "${SYNTH_TOP:-1}" = 1 ]; then
+  bash "$root/syn/sta_top.sh" > "$out/sx_top_linked.run.log" 2>&1 || fail=1
+fi
+if [ "${SYNTH_FLAT_TOP:-0}" = 1 ]; then
   bash "$root/syn/synth.sh" sx_top > "$out/sx_top.run.log" 2>&1 || echo "synth: sx_top failed" >> "$out/sx_top.run.log"
 fi
 
-fail=0
 for unit in "${!lists[@]}" sx_top; do
-  [ "$unit" = sx_top ] && [ "${SYNTH_TOP:-1}" != 1 ] && continue
+  [ "$unit" = sx_top ] && [ "${SYNTH_FLAT_TOP:-0}" != 1 ] && continue
   if [ -f "$out/$unit/summary.txt" ] && ! grep -q failed "$out/$unit.run.log"; then
     cat "$out/$unit/summary.txt"
     [ -f "$out/$unit/repair_summary.txt" ] && cat "$out/$unit/repair_summary.txt"
@@ -43,4 +48,9 @@ for unit in "${!lists[@]}" sx_top; do
     fail=1
   fi
 done
+
+if [ "${SYNTH_TOP:-1}" = 1 ]; then
+  cat "$out/sx_top_linked.run.log"
+  [ -s "$out/sx_top_linked/summary.txt" ] || { echo "synth: linked sx_top: no result"; fail=1; }
+fi
 exit "$fail"

@@ -1,0 +1,62 @@
+# =============================================================================
+# config.mk : flow settings shared by every layout unit
+# =============================================================================
+# usage: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk PNR_UNIT=unit
+
+SX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+include $(SX_ROOT)/syn/pnr/units.mk
+
+ifeq ($($(PNR_UNIT)_TOP),)
+  $(error PNR_UNIT '$(PNR_UNIT)' is not listed in syn/pnr/units.mk)
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME          = $($(PNR_UNIT)_TOP)
+export DESIGN_NICKNAME      = $(PNR_UNIT)
+export VERILOG_FILES        = $(addprefix $(SX_ROOT)/rtl/,$($(PNR_UNIT)_FILES))
+export VERILOG_INCLUDE_DIRS = $(SX_ROOT)/rtl/include $(SX_ROOT)/rtl/tables
+export VERILOG_TOP_PARAMS   = $($(PNR_UNIT)_PARAMS)
+export SDC_FILE             = $(SX_ROOT)/syn/pnr/sx.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# Platform macros
+# -----------------------------------------------------------------------------
+SX_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 \
+            fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(SX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  = $($(PNR_UNIT)_UTIL)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# -----------------------------------------------------------------------------
+# Timing repair and reports
+# -----------------------------------------------------------------------------
+export SKIP_INCREMENTAL_REPAIR ?= 0
+export POST_FINAL_REPORT_TCL    = $(SX_ROOT)/syn/pnr/corners.tcl

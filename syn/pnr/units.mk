@@ -1,0 +1,91 @@
+# =============================================================================
+# units.mk : layout units, file lists and floorplan settings
+# =============================================================================
+# Each unit names its top module, its files below rtl/, its top parameters
+# and its core utilization in percent.
+
+# -----------------------------------------------------------------------------
+# Whole units
+# -----------------------------------------------------------------------------
+sx_aln_tx_TOP   := sx_aln_tx
+sx_aln_tx_FILES := sx_aln_tx.v
+sx_aln_tx_UTIL  := 40
+
+sx_csr_TOP      := sx_csr
+sx_csr_FILES    := sx_csr.v sx_csr_cnt.v
+sx_csr_UTIL     := 40
+
+sx_aln_rx_TOP   := sx_aln_rx
+sx_aln_rx_FILES := sx_aln_rx.v sx_ram_2p.v
+sx_aln_rx_UTIL  := 35
+
+# -----------------------------------------------------------------------------
+# Leaves of the large units
+# -----------------------------------------------------------------------------
+sx_itr_scan_TOP   := sx_itr_scan
+sx_itr_scan_FILES := sx_itr_scan.v
+sx_itr_scan_UTIL  := 40
+
+sx_itr_map_TOP    := sx_itr_map
+sx_itr_map_FILES  := sx_itr_map.v
+sx_itr_map_UTIL   := 40
+
+sx_itr_adm_TOP    := sx_itr_adm
+sx_itr_adm_FILES  := sx_itr_adm.v
+sx_itr_adm_UTIL   := 40
+
+sx_itr_xq_TOP     := sx_itr_xq
+sx_itr_xq_FILES   := sx_itr_xq.v
+sx_itr_xq_UTIL    := 40
+
+sx_itr_sched_TOP   := sx_itr_sched
+sx_itr_sched_FILES := sx_itr_sched.v
+sx_itr_sched_UTIL  := 40
+
+sx_dat_ptr_TOP    := sx_dat_ptr
+sx_dat_ptr_FILES  := sx_dat_ptr.v
+sx_dat_ptr_UTIL   := 40
+
+sx_dat_fq_TOP     := sx_dat_fq
+sx_dat_fq_FILES   := sx_dat_fq.v
+sx_dat_fq_UTIL    := 40
+
+sx_dat_bank_TOP   := sx_dat_bank
+sx_dat_bank_FILES := sx_dat_bank.v sx_ram_sp.v
+sx_dat_bank_UTIL  := 30
+
+sx_dat_dly_TOP    := sx_dat_dly
+sx_dat_dly_FILES  := sx_dat_dly.v sx_ram_2p.v
+sx_dat_dly_UTIL   := 30
+
+sx_syn_lane_TOP   := sx_syn_lane
+sx_syn_lane_FILES := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_UTIL  := 35
+
+sx_ilv_store_TOP   := sx_ilv_store
+sx_ilv_store_FILES := sx_ilv_store.v sx_ram_2p.v
+sx_ilv_store_UTIL  := 30
+
+sx_ilv_wr_TOP     := sx_ilv_wr
+sx_ilv_wr_FILES   := sx_ilv_wr.v
+sx_ilv_wr_UTIL    := 40
+
+sx_ilv_rd_TOP     := sx_ilv_rd
+sx_ilv_rd_FILES   := sx_ilv_rd.v
+sx_ilv_rd_UTIL    := 40
+
+sx_enc_mux_TOP    := sx_enc_mux
+sx_enc_mux_FILES  := sx_enc_mux.v
+sx_enc_mux_UTIL   := 40
+
+sx_enc_par_TOP    := sx_enc_par
+sx_enc_par_FILES  := sx_enc_par.v sx_ram_2p.v
+sx_enc_par_UTIL   := 30
+
+sx_enc_buf_TOP    := sx_enc_buf
+sx_enc_buf_FILES  := sx_enc_buf.v sx_dat_dly.v sx_ram_sp.v sx_ram_2p.v
+sx_enc_buf_UTIL   := 30
+
+sx_enc_solve_TOP   := sx_enc_solve
+sx_enc_solve_FILES := sx_enc_solve.v
+sx_enc_solve_UTIL  := 40
