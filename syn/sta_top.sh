@@ -71,8 +71,9 @@ perl -0pi -e 's/(\n  sx_\w+) #\(.*?\n  \)/$1/gs' "$out/top.v"
 # Linked timing at the slow corner
 # -----------------------------------------------------------------------------
 # The unit SDC sets the clock, the port budgets at the chip pins and the
-# false path from rst_n. The synchronized reset feeds only asynchronous
-# pins and is unbuffered here, so it is cut at every unit's rst_n pin.
+# false path from rst_n. The synchronized reset (net rst_sync_n) is cut as
+# well, because it is unbuffered here and feeds only asynchronous reset pins
+# and pready, which is the reset passed through sx_csr.
 {
   for lib in "${libs[@]}" "${macro_libs[@]}"; do echo "read_liberty $lib"; done
   for unit in $units; do echo "read_verilog $syn/$unit/netlist.v"; done
@@ -81,12 +82,13 @@ perl -0pi -e 's/(\n  sx_\w+) #\(.*?\n  \)/$1/gs' "$out/top.v"
   echo "source $root/syn/pnr/sx.sdc"
   echo "set sx_units {$units}"
   cat <<'TCL'
+set_false_path -through [get_pins -of_objects [get_nets rst_sync_n] -filter "direction == output"]
+
 set sx_instances {}
 foreach cell [get_cells *] {
   set ref [get_property $cell ref_name]
   if {[lsearch -exact $sx_units $ref] >= 0} {
     lappend sx_instances [list [get_full_name $cell] $ref]
-    set_false_path -through [get_pins [get_full_name $cell]/rst_n]
   }
 }
 
@@ -98,7 +100,10 @@ puts "section units"
 foreach entry $sx_instances {
   lassign $entry name ref
   puts "unit $name $ref"
-  report_checks -path_delay max -to [get_cells $name/*] -group_path_count 1 -format summary
+  set cells [get_cells -quiet $name/*]
+  if {[llength $cells] > 0} {
+    report_checks -path_delay max -to $cells -group_path_count 1 -format summary
+  }
 }
 puts "section end"
 TCL

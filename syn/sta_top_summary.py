@@ -19,7 +19,7 @@ def read_cells(path):
     cells = None
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) == 2 and fields[1] == "cells" and fields[0].isdigit():
+        if len(fields) >= 2 and fields[-1] == "cells" and fields[0].isdigit():
             cells = int(fields[0])
     if cells is None:
         raise ReportError(f"no cell count in {path}")
