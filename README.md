@@ -73,7 +73,7 @@ cycles. The legal pairs, measured by `make params`, are listed below.
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | mutant table (deliberate test bugs) |
 | `doc/` | specification and design review |
-| `syn/` | synthesis, timing and elaboration scripts |
+| `syn/` | synthesis, timing and elaboration scripts, `pnr/` layout configuration |
 | `scripts/` | table generator, code check, parameter sweep, mutant scripts |
 | `sw/` | register header |
 
@@ -86,8 +86,9 @@ unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
 with read_slang, slang, Icarus Verilog, gcc and Python 3.
 
 Targets outside CI: `make test-long` (target 3 and the BER curve), `make
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep) and
-`make tables` (regenerate the constant tables).
+synth` (ASAP7 synthesis and timing), `make pnr` (unit layout with
+OpenROAD-flow-scripts, `PNR_UNITS` picks units), `make params` (parameter
+sweep) and `make tables` (regenerate the constant tables).
 
 ## Measured results
 
@@ -139,42 +140,79 @@ ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic.
+counts no wire capacitance, so it is optimistic. Every row below was taken
+on the RTL of this tree.
 
-| unit | cells | slack as mapped (ps) | slack after repair_design (ps) |
-|---|---|---|---|
-| sx_bdc | 47,335 | +267 | +885 |
-| sx_syn (MODE 0) | 345,992 | −393 | +959 |
-| sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
-| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 |
-| sx_dat | 387,361 | −2,579 | +413 |
-| sx_enc | 570,264 | −5,661 | not run |
-| sx_aln_rx | 9,258 | −4,200 | +275 |
-| sx_aln_tx | 442 | +1,208 | +1,285 |
-| sx_csr | 3,013 | +570 | +586 |
+| unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
+|---|---|---|---|---|
+| sx_bdc | 50,689 | +920 | +979 | `make synth` |
+| sx_syn (MODE 0) | 373,282 | +915 | +1,094 | `make synth` |
+| sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
+| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
+| sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
+| sx_enc | 570,264 | −5,661 | not measured (run stopped) | `make synth` |
+| sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
+| sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
+| sx_csr | 3,080 | +612 | +612 | `make synth` |
+| sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
 
 Every negative figure as mapped is a register output or gate driving
-hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
-1,828 ps on its own output). The sx_enc figure is set by a
-read-request flop inside its sx_syn that Yosys merges across the 32 lanes.
-The sx_dat figure after repair was taken with the commands of
-`syn/repair.sh` before they were placed there.
+hundreds of loads, which ABC does not buffer (the sx_enc path starts at a
+flop whose output alone takes 4,903 ps). The repair runs of sx_dat and
+sx_enc were stopped before they reported.
+
+The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
+after the units. It builds a structural sx_top with the units as black
+boxes, links the unit netlists under it and runs one OpenSTA pass at the
+slow corner on data pins. The worst slack per unit instance, taken at the
+unit's endpoints, is listed below. The linked run took 14 minutes and
+7.5 GB.
+
+| instance | cells | worst slack as mapped (ps) | start point of that path |
+|---|---|---|---|
+| u_enc | 570,264 | −5,661 | inside u_enc |
+| u_rxc.u_dat | 429,228 | −1,054 | inside u_rxc.u_dat |
+| u_rxc.u_itr | 312,054 | −1,021 | inside u_rxc.u_itr |
+| u_aln_rx | 9,780 | −272 | inside u_aln_rx |
+| u_rxc.u_syn | 373,282 | +194 | u_rxc.u_itr (crosses the boundary) |
+| u_rxc.u_ilv | 353,318 | +513 | u_aln_rx (crosses the boundary) |
+| u_csr | 3,080 | +612 | inside u_csr |
+| u_aln_tx | 453 | +1,219 | input sys_tx_valid |
+| top glue (reset synchronizer, ties) | 15 | | |
+| total | 2,051,474 | −5,661 | |
+
+Units were laid out with `make pnr` (OpenROAD-flow-scripts, WC and BC
+corners, 1,875 ps). The units that passed are listed below, with the worst
+slack after extraction. The large units were laid out as their leaves,
+and the units and leaves not laid out are listed with the reason in
+`doc/physical.rst`.
+
+| unit or leaf | cells | WC setup / hold (ps) | BC setup / hold (ps) | nets routed | DRC | make target |
+|---|---|---|---|---|---|---|
+| sx_aln_tx | 1,149 | +1,085 / +20.5 | +1,325 / +26.0 | 1,260 of 1,260 | 0 | `make pnr` |
+| sx_csr | 3,845 | +465 / +13.1 | +831 / +20.7 | 3,689 of 3,689 | 0 | `make pnr` |
+| sx_dat_ptr | 245 | +809 / +63.1 | +983 / +41.2 | 196 of 196 | 0 | `make pnr` |
+| sx_itr_map | 1,023 | +966 / +35.0 | +1,294 / +34.8 | 939 of 939 | 0 | `make pnr` |
+| sx_itr_sched | 1,157 | +900 / +41.2 | +1,302 / +34.0 | 1,029 of 1,029 | 0 | `make pnr` |
+| sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
+| sx_enc_mux | 2,646 | +895 / +50.1 | +1,027 / +33.2 | 2,981 of 2,981 | 0 | `make pnr` |
+| sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
 
 
 ## Known issues
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat,
-   sx_enc and sx_aln_rx (see the synthesis table). After repair_design the
-   measured units meet 1,875 ps, but that step counts no wire capacitance. sx_enc
-   has no repaired figure yet, and the sx_enc path through the merged sx_syn
-   read-request flop is not fixed.
-2. The whole design (sx_top) has not been synthesized to the end in one
-   run. `make synth` runs it last, and it did not finish in the time this
-   tree was measured.
-3. `make pnr`, `make coverage` and `make formal` do not exist yet. No
-   SymbiYosys proof is written, and only sx_syn takes a reduced row count.
+1. Timing is not closed as mapped for sx_itr, sx_dat, sx_enc and sx_aln_rx
+   (see the synthesis table). After repair_design sx_itr and sx_aln_rx meet
+   1,875 ps, but that step counts no wire capacitance. sx_dat and sx_enc
+   have no repaired figure, and the sx_enc path from a flop whose output
+   alone takes 4,903 ps is not fixed.
+2. The whole design (sx_top) has not been synthesized flat to the end. The
+   linked run of `make synth` times it from the unit netlists as mapped, so
+   its figure carries the unbuffered nets of each unit.
+3. `make coverage` and `make formal` do not exist yet. No SymbiYosys proof
+   is written, and only sx_syn takes a reduced row count.
 4. The syndrome invariant (every stored syndrome equals its codeword at each
    half-iteration boundary) and the exactly-once rule for admitted
    corrections are checked end to end, by bit-exact data and counters
@@ -204,3 +242,14 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+12. Layout has passed for two whole units (sx_aln_tx and sx_csr) and six
+    leaves of sx_itr, sx_dat, sx_ilv and sx_enc. sx_aln_rx did not finish
+    routing (its first run was killed for memory, the second was still
+    routing), and sx_bdc, sx_ilv_store and ten other leaves were not laid
+    out (see `doc/physical.rst`). No leaf of sx_syn has a result yet.
+13. A unit layout assumes a fifth of the period at each port. The sum
+    across a boundary is checked only by the linked run of `make synth`,
+    on netlists as mapped.
+14. The false path from rst_n also drops the recovery and removal checks
+    of the asynchronous reset, which will be timed only once a top-level
+    reset tree exists.
