@@ -64,24 +64,24 @@ final metrics (``6_report.json``).
 ``syn/pnr/sx.sdc`` is the one constraint file of every unit. Its values and
 the reason for each are listed below.
 
-===================  ========  ==============================================
-Constraint           Value     Reason
-===================  ========  ==============================================
-clk period           1,875 ps  533.3 MHz line clock
-input delay, max     375 ps    a fifth of the period for the neighbour's
-                               flop and the top-level wire, leaving 1,500 ps
-                               for the unit's own logic
-output delay, max    375 ps    the same budget on the receiving side
-input delay, min     30 ps     the fastest source is a neighbour's flop on
-                               the port, whose clock to output is above
-                               30 ps at the fast corner
-output delay, min    0 ps      the receiving flop's hold time is taken as
-                               zero
-port reference       one flop  port delays are taken from the clock pin of
-                     clock pin the unit's first flop by name, see below
-rst_n                false     asserted asynchronously and released by
-                     path      sx_rst_sync on a clock edge
-===================  ========  ==============================================
+===================  ==========  ============================================
+Constraint           Value       Reason
+===================  ==========  ============================================
+clk period           1,875 ps    533.3 MHz line clock
+input delay, max     375 ps      a fifth of the period for the neighbour's
+                                 flop and the top-level wire, leaving
+                                 1,500 ps for the unit's own logic
+output delay, max    375 ps      the same budget on the receiving side
+input delay, min     30 ps       the fastest source is a neighbour's flop on
+                                 the port, whose clock to output is above
+                                 30 ps at the fast corner
+output delay, min    0 ps        the receiving flop's hold time is taken as
+                                 zero
+port reference       flop clock  port delays are taken from the clock pin of
+                     pin         the unit's first flop by name (see below)
+rst_n                false path  asserted asynchronously and released by
+                                 sx_rst_sync on a clock edge
+===================  ==========  ============================================
 
 Port delays are referenced to the clock pin of one of the unit's own flops
 (``-reference_pin``) rather than to the clock port. A neighbouring unit is
@@ -94,8 +94,8 @@ between the reference flop and the others is repaired by the flow.
 
 The false path from rst_n also removes the recovery and removal checks of
 the asynchronous reset pins. The reset nets are unbuffered until placement,
-and the release is timed only once the top-level reset tree exists, which
-is not part of this work. The sum of the port budgets across a unit
+and the release can be timed only once a top-level reset tree exists,
+which it does not yet. The sum of the port budgets across a unit
 boundary is not checked by a unit layout. Section 6 times every boundary of
 the synthesized design.
 
