@@ -13,7 +13,7 @@ every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
 The five units that exceed what this machine can route (sx_syn, sx_ilv,
-sx_itr, sx_dat and sx_enc) are laid out as their leaf modules instead. The
+sx_itr,       sx_dat  and     sx_enc) are    laid    out    as      their  leaf    modulesinstead.The
 whole design is timed separately by linking the synthesized unit netlists
 under sx_top (section 6).
 
@@ -108,24 +108,28 @@ is the placed cell area including macros, utilization is the final one of
 the core, and time and memory are the wall-clock time and the peak of the
 whole flow on a shared machine.
 
-============  =====  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
-Unit or leaf  Cells  Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
-                             (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
-============  =====  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
-sx_aln_tx     1,149  0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5
-sx_csr        3,845  0       472.0   44.7   465     13.1   831     20.7   3,689   0    20.7   2.4
-sx_dat_ptr    245    0       25.4    49.2   809     63.1   983     41.2   196     0    6.1    1.2
-sx_itr_map    1,023  0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5
-sx_itr_sched  1,157  0       135.1   44.9   900     41.2   1,302   34.0   1,029   0    20.2   1.5
-sx_dat_dly    1,868  3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2
-sx_enc_mux    2,646  0       284.8   55.1   895     50.1   1,027   33.2   2,981   0    15.7   1.8
-sx_ilv_wr     7,067  0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9
-============  =====  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
+Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
+                              (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
+sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5
+sx_csr        3,845   0       472.0   44.7   465     13.1   831     20.7   3,689   0    20.7   2.4
+sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    6.1    1.2
+sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5
+sx_itr_sched  1,157   0       135.1   44.9   900     41.2   1,302   34.0   1,029   0    20.2   1.5
+sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2
+sx_enc_mux    2,646   0       284.8   55.1   895     50.1   1,027   33.2   2,981   0    15.7   1.8
+sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9
+sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
 
 Nets routed counts signal nets with at least two pins, and in every row
 it equals the number of such nets. The cell counts include the buffers,
 clock tree, tap and tie cells added by the flow but not filler cells.
-Leaves were laid out with their default parameters, which are the values
+The sx_aln_rx time adds its two runs (53.6 minutes until the first was
+killed for memory in detailed routing, 40.2 minutes for the second, which
+resumed at detailed routing), and its four macros are fakeregfile_128x64
+tiles of the frame history. Leaves were laid out with their default parameters, which are the values
 the decoder instantiates (sx_dat_dly with DELAY 4,793 and WIDTH 3, for
 example). The three macros of sx_dat_dly are fakeregfile_128x64 tiles.
 
@@ -147,11 +151,6 @@ sx_bdc              50,689      one module without leaves, and its only
                                 decoder. At about 18 GB for 60,000 cells
                                 it needs more than the 12 GB allowed.
 sx_ilv_store        about 70k   about 35,000 flops, too large
-sx_aln_rx           9,780       first run killed for memory in detailed
-                                routing at 5.0 GB while other jobs shared
-                                the machine, second run still routing when
-                                this table was written (527 violations
-                                after the second router pass)
 sx_syn_lane         5,185       still routing when this table was written
 sx_itr_scan         1,270       first run stopped at pin placement (1,048
                                 pins on a 75.6 µm perimeter), core widened

@@ -197,6 +197,7 @@ and the units and leaves not laid out are listed with the reason in
 | sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
 | sx_enc_mux | 2,646 | +895 / +50.1 | +1,027 / +33.2 | 2,981 of 2,981 | 0 | `make pnr` |
 | sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
+| sx_aln_rx | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
 
 
 ## Known issues
@@ -242,11 +243,11 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
-12. Layout has passed for two whole units (sx_aln_tx and sx_csr) and six
-    leaves of sx_itr, sx_dat, sx_ilv and sx_enc. sx_aln_rx did not finish
-    routing (its first run was killed for memory, the second was still
-    routing), and sx_bdc, sx_ilv_store and ten other leaves were not laid
-    out (see `doc/physical.rst`). No leaf of sx_syn has a result yet.
+12. Layout has passed for three whole units (sx_aln_tx, sx_csr and
+    sx_aln_rx) and six leaves of sx_itr, sx_dat, sx_ilv and sx_enc.
+    sx_bdc, sx_ilv_store and ten other leaves were not laid out (see
+    `doc/physical.rst`), so no leaf of sx_syn has a result yet. sx_aln_rx
+    keeps only +1.4 ps of hold slack at BC.
 13. A unit layout assumes a fifth of the period at each port. The sum
     across a boundary is checked only by the linked run of `make synth`,
     on netlists as mapped.
