@@ -154,7 +154,8 @@ sx_ilv_store        about 70k   about 35,000 flops, too large
 sx_syn_lane         5,185       still routing when this table was written
 sx_itr_scan         1,270       first run stopped at pin placement (1,048
                                 pins on a 75.6 µm perimeter), core widened
-                                to 20 % utilization, second run not reached
+                                to 20 % utilization, second run not
+                                finished when this table was written
 sx_dat_bank         2,637       queued, not reached
 sx_dat_fq           5,650       queued, not reached
 sx_itr_adm          9,035       queued, not reached
