@@ -152,11 +152,12 @@ sx_bdc              50,689      one module without leaves, and its only
                                 it needs more than the 12 GB allowed.
 sx_ilv_store        about 70k   about 35,000 flops, too large
 sx_syn_lane         5,185       still routing when this table was written
-sx_itr_scan         1,270       first run stopped at pin placement (1,048
-                                pins on a 75.6 µm perimeter), core widened
-                                to 20 % utilization, second run not
-                                finished when this table was written
-sx_dat_bank         2,637       queued, not reached
+sx_itr_scan         1,270       both runs stopped at pin placement, with
+                                724 pin positions at 40 % utilization and
+                                980 at 20 % for 1,048 pins. The core is set
+                                to 15 % for the next run, which has not
+                                been made.
+sx_dat_bank         2,637       still running when this table was written
 sx_dat_fq           5,650       queued, not reached
 sx_itr_adm          9,035       queued, not reached
 sx_itr_xq           9,411       queued, not reached

@@ -24,7 +24,7 @@ sx_aln_rx_UTIL  := 35
 # -----------------------------------------------------------------------------
 sx_itr_scan_TOP   := sx_itr_scan
 sx_itr_scan_FILES := sx_itr_scan.v
-sx_itr_scan_UTIL  := 20
+sx_itr_scan_UTIL  := 15
 
 sx_itr_map_TOP    := sx_itr_map
 sx_itr_map_FILES  := sx_itr_map.v
