@@ -40,6 +40,11 @@ registers sit on APB. The RTL is Verilog-2005 for ASAP7.
   write.
 * FAS search at all 32 byte offsets, OOF, LOF and MFAS lock with a flywheel,
   slip detection and deterministic superframe flush.
+* Late superframes handled at fixed port limits: a receive superframe whose
+  decision misses its read-out deadline is flushed, a schedule that starts
+  late runs only the half-iterations that fit, and a transmit superframe
+  whose parity is not ready in time leaves with zero FEC fields and is
+  counted.
 * APB registers with control captured per superframe, sticky alarms and
   saturating counters. The C register header is `sw/sx_regs.h`.
 
@@ -73,34 +78,33 @@ cycles. The legal pairs, measured by `make params`, are listed below.
 | `dv/ram_models/` | behavioural models of the ASAP7 platform macros |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | mutant table (deliberate test bugs) |
+| `dv/coverage/` | coverage exclusions and datasheet |
 | `formal/` | SymbiYosys proof harnesses and their datasheet |
-| `doc/` | specification and design review |
-| `syn/` | synthesis, timing and elaboration scripts |
-| `scripts/` | table generator, code check, parameter sweep, mutant scripts |
+| `doc/` | specification, design review and physical design |
+| `syn/` | synthesis, timing and elaboration scripts, `pnr/` layout config and SDC |
+| `scripts/` | table generator, code check, parameter sweep, mutant, coverage and formal scripts |
 | `sw/` | register header |
 
 ## Build and test
 
 The test command is `make ci`, which `.ci/run` calls after installing the
-Python packages it needs (numpy and galois). It runs `lint` (Verilator -Wall
-and slang on `rtl/sx_top.f`), `elab` (Yosys structural checks), `test` (every
-unit and top-level test) and `mutants`. The tools are Verilator 5.052, Yosys
-with read_slang, slang, Icarus Verilog, gcc and Python 3.
+Python packages it needs (numpy and galois) and checking the tools. It runs
+`lint` (Verilator -Wall and slang on `rtl/sx_top.f`), `elab` (Yosys
+structural checks) and `test` (every unit and top-level test), then
+`formal` (SymbiYosys proofs, `formal/README.rst`), `coverage` (line, branch
+and cover-point coverage, `dv/coverage/README.rst`) and `mutants`
+(`dv/mutants/README.rst`). The tools are Verilator 5.052 with
+verilator_coverage, Yosys with read_slang, SymbiYosys with bitwuzla and
+abc, eqy, slang, Icarus Verilog, gcc and Python 3.
 
-Targets outside CI: `make test-long` (target 3 and the BER curve), `make
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep),
+Targets outside CI are `make test-long` (target 3 and the BER curve),
 `make tb-params` (the top-level BER 1e-3 loop test at the parameter corners,
-each with its own build, and the illegal pair rejected), `make tb-late`
-(the top-level late-superframe, line-stop and control-edge tests, see known
-issue 13) and `make tables` (regenerate the constant tables).
-synth` (ASAP7 synthesis and timing), `make params` (parameter sweep), `make
-tables` (regenerate the constant tables) and `make formal` (SymbiYosys
-proofs, described in `formal/README.rst`, with `make formal-long` for the
-shipped sizes and `make formal-known` for the failing proof).
-issue 13), `make coverage` (line, branch and cover-point coverage of the
-RTL, see `dv/coverage/README.rst`) and `make tables` (regenerate the
-constant tables). The mutants need eqy and Yosys besides Verilator, and
-`make coverage` needs verilator_coverage.
+each with its own build, and the illegal pair rejected), `make synth`
+(ASAP7 synthesis and timing of every unit and the linked whole design),
+`make pnr` (unit layout with OpenROAD-flow-scripts, `PNR_UNITS` picks
+units, `doc/physical.rst`), `make formal-long` (the proofs at shipped
+sizes), `make params` (parameter sweep) and `make tables` (regenerate the
+constant tables).
 
 ## Measured results
 
@@ -172,8 +176,10 @@ ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic.
+counts no wire capacitance, so it is optimistic. Every row below was taken
+on the RTL of this tree.
 
+@@OURS
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) |
 |---|---|---|---|
 | sx_bdc | 47,335 | +267 | +885 |
@@ -194,12 +200,70 @@ into one read-enable flop per set with 1,248 loads. Each lane now has its
 own request register.
 The sx_dat figure after repair was taken with the commands of
 `syn/repair.sh` before they were placed there.
+@@THEIRS
+| unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
+|---|---|---|---|---|
+| sx_bdc | 50,689 | +920 | +979 | `make synth` |
+| sx_syn (MODE 0) | 373,282 | +915 | +1,094 | `make synth` |
+| sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
+| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
+| sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
+| sx_enc | 570,264 | −5,661 | not measured (run stopped) | `make synth` |
+| sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
+| sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
+| sx_csr | 3,080 | +612 | +612 | `make synth` |
+| sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
+
+Every negative figure as mapped is a register output or gate driving
+hundreds of loads, which ABC does not buffer (the sx_enc path starts at a
+flop whose output alone takes 4,903 ps). The repair runs of sx_dat and
+sx_enc were stopped before they reported.
+
+The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
+after the units. It builds a structural sx_top with the units as black
+boxes, links the unit netlists under it and runs one OpenSTA pass at the
+slow corner on data pins. The worst slack per unit instance, taken at the
+unit's endpoints, is listed below. The linked run took 14 minutes and
+7.5 GB.
+
+| instance | cells | worst slack as mapped (ps) | start point of that path |
+|---|---|---|---|
+| u_enc | 570,264 | −5,661 | inside u_enc |
+| u_rxc.u_dat | 429,228 | −1,054 | inside u_rxc.u_dat |
+| u_rxc.u_itr | 312,054 | −1,021 | inside u_rxc.u_itr |
+| u_aln_rx | 9,780 | −272 | inside u_aln_rx |
+| u_rxc.u_syn | 373,282 | +194 | u_rxc.u_itr (crosses the boundary) |
+| u_rxc.u_ilv | 353,318 | +513 | u_aln_rx (crosses the boundary) |
+| u_csr | 3,080 | +612 | inside u_csr |
+| u_aln_tx | 453 | +1,219 | input sys_tx_valid |
+| top glue (reset synchronizer, ties) | 15 | | |
+| total | 2,051,474 | −5,661 | |
+
+Units were laid out with `make pnr` (OpenROAD-flow-scripts, WC and BC
+corners, 1,875 ps). The units that passed are listed below, with the worst
+slack after extraction. The large units were laid out as their leaves,
+and the units and leaves not laid out are listed with the reason in
+`doc/physical.rst`.
+
+| unit or leaf | cells | WC setup / hold (ps) | BC setup / hold (ps) | nets routed | DRC | make target |
+|---|---|---|---|---|---|---|
+| sx_aln_tx | 1,149 | +1,085 / +20.5 | +1,325 / +26.0 | 1,260 of 1,260 | 0 | `make pnr` |
+| sx_csr | 3,845 | +465 / +13.1 | +831 / +20.7 | 3,689 of 3,689 | 0 | `make pnr` |
+| sx_dat_ptr | 245 | +809 / +63.1 | +983 / +41.2 | 196 of 196 | 0 | `make pnr` |
+| sx_itr_map | 1,023 | +966 / +35.0 | +1,294 / +34.8 | 939 of 939 | 0 | `make pnr` |
+| sx_itr_sched | 1,157 | +900 / +41.2 | +1,302 / +34.0 | 1,029 of 1,029 | 0 | `make pnr` |
+| sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
+| sx_enc_mux | 2,646 | +895 / +50.1 | +1,027 / +33.2 | 2,981 of 2,981 | 0 | `make pnr` |
+| sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
+| sx_aln_rx | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
+@@END
 
 
 ## Known issues
 
 The items below are open. Each is a known gap, not a passing check.
 
+@@OURS
 1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat and
    sx_aln_rx (see the synthesis table). After repair_design the measured
    units meet 1,875 ps, but that step counts no wire capacitance.
@@ -210,6 +274,18 @@ The items below are open. Each is a known gap, not a passing check.
    part of `make ci`.
 3. `make pnr` and `make formal` do not exist yet. No SymbiYosys proof is
    written, and only sx_syn takes a reduced row count.
+@@THEIRS
+1. Timing is not closed as mapped for sx_itr, sx_dat, sx_enc and sx_aln_rx
+   (see the synthesis table). After repair_design sx_itr and sx_aln_rx meet
+   1,875 ps, but that step counts no wire capacitance. sx_dat and sx_enc
+   have no repaired figure, and the sx_enc path from a flop whose output
+   alone takes 4,903 ps is not fixed.
+2. The whole design (sx_top) has not been synthesized flat to the end. The
+   linked run of `make synth` times it from the unit netlists as mapped, so
+   its figure carries the unbuffered nets of each unit.
+3. `make coverage` and `make formal` do not exist yet. No SymbiYosys proof
+   is written, and only sx_syn takes a reduced row count.
+@@END
 4. The syndrome invariant (every stored syndrome equals its codeword at each
    half-iteration boundary) and the exactly-once rule for admitted
    corrections are checked end to end, by bit-exact data and counters
@@ -236,6 +312,7 @@ The items below are open. Each is a known gap, not a passing check.
     only, because the model adds them when a superframe is decided.
 11. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+@@OURS
 12. `make test-enc-late` (the encoder unit case of late superframes, outside
     CI) fails. Its own checks pass (zero fill, the late event at t119 +
     D_enc, both sides of SX_TX_LATE_SPAN), but the assertion
@@ -268,3 +345,16 @@ The items below are open. Each is a known gap, not a passing check.
     subset of the top-level tests (`dv/coverage/README.rst`). Verilator
     places line points in procedural code only, so continuous assignments
     are not in the line figure.
+@@THEIRS
+12. Layout has passed for three whole units (sx_aln_tx, sx_csr and
+    sx_aln_rx) and six leaves of sx_itr, sx_dat, sx_ilv and sx_enc.
+    sx_bdc, sx_ilv_store and ten other leaves were not laid out (see
+    `doc/physical.rst`), so no leaf of sx_syn has a result yet. sx_aln_rx
+    keeps only +1.4 ps of hold slack at BC.
+13. A unit layout assumes a fifth of the period at each port. The sum
+    across a boundary is checked only by the linked run of `make synth`,
+    on netlists as mapped.
+14. The false path from rst_n also drops the recovery and removal checks
+    of the asynchronous reset, which will be timed only once a top-level
+    reset tree exists.
+@@END
