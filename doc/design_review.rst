@@ -52,8 +52,11 @@ test within one.
      - 32 macros per superframe (16 flips a cycle) and admission only of
        flips that land before the deadline.
      - ``test-dat`` landing bound, ``tb-rxc-ber`` and ``tb-top-target4``
-       (BER 1e-3, no refusal, bit-exact). The syndrome invariant is checked
-       end to end and in ``test-itr``, not yet as SVA at every boundary.
+       (BER 1e-3, no refusal, bit-exact), and the bound SVA of
+       ``sx_rxc_inv_chk`` in every receive-core and top-level test (every
+       stored syndrome against a shadow at each half-iteration boundary,
+       each admitted flip applied once). No formal proof covers the whole
+       iterated path at a reduced row count yet.
    * - R4
      - FIFO push limits were unsized, so same-bank bursts are refused at
        1e-3.

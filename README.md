@@ -141,66 +141,47 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_bdc against the model (every single error, doubles, triples, 4+ errors, shortened roots, residue mismatch) | 20,096 passed | `test-bdc` |
 | sx_bdc against independent galois vectors | 6,982 passed | `test-bdc-smoke` |
 | sx_ilv and sx_syn against an independent Python computation | 9 runs passed | `test-ilvsyn` |
-| sx_itr against an independent Python schedule, queue overflow, same-bank bursts | 170 passed | `test-itr` |
+| sx_itr against an independent Python schedule, queue overflow, same-bank bursts, read-out deadlines and late starts | 206 passed | `test-itr` |
 | sx_dat delay, gap restart, flip landing | 20 passed | `test-dat` |
 | sx_enc codeword closure and FEC fields against an independent Python encoder | 9 passed | `test-enc` |
+| sx_enc late superframes (the 2,000-cycle pause, spans of SX_TX_LATE_SPAN and one above, FEC off) | 1 run, 12 superframes, 4 late, passed | `test-enc-late` |
 | aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
-| aligner leaves reset with every output known (Icarus, from X) | passed | `test-xprop` |
+| aligner and register block leave reset with every output known (Icarus, from X) | passed | `test-xprop` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
+| syndrome invariant at every half-iteration boundary, each admitted correction applied exactly once to data and both syndromes and a refused one to none, output valid equal to input valid delayed by D and D_enc, no flip outside the live words of its superframe | bound SVA, held in every receive-core and top-level test, each shown to fire on a planted fault (`dv/checkers/README.rst`) | `tb-rxc-*`, `tb-top-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
-| sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `make formal` (outside CI) |
-| mutants of sx_bdc, sx_ilv, sx_syn, sx_aln and sx_csr (deliberate test bugs, `dv/mutants/mutants.tsv`) | 15 of 15 killed | `mutants` |
-| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines, 100 % of branches, 24 of 26 cover points hit (target fails, known issue 14) | `make coverage` |
-| mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived | `mutants` |
+| sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `formal` |
+| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | COVERAGE_RESULT | `coverage` |
+| mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived, 6 dropped because their lines are gone | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
-checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4. The model
-takes the edge of every sampled word, so it applies the late-superframe
-limits and the CTRL capture edges of the interface specification. Each test
-compares every line_tx and sys_rx word, every counter and, at the top, ALARM
-with the model. The source of each test ends inside a superframe, which is
+checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4, all in `make
+test` apart from the parameter corners. The model takes the edge of every
+sampled word, so it applies the late-superframe limits and the CTRL
+capture edges of the interface specification. Each test compares every
+line_tx and sys_rx word, every counter and, at the top, ALARM with the
+model. The source of each test ends inside a superframe, which is
 therefore flushed on receive and late on transmit and is counted as such.
 
 | check | result | make target |
 |---|---|---|
-| receive core, line stopped for 3,000, 17,000 and 40,000 cycles after a superframe's last word at BER 1e-3 | passed, the stopped superframe flushed, later words bit-exact | `tb-rxc-linestop-3000`, `-17000`, `-40000` (in `make test`) |
-| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 17 skipped (9, 7 and 1) and 2 flushed as planned, UNCORR rows of the one-half schedule counted | `tb-rxc-linestop-limits` (in `make test`) |
-| top, the same line stops and limits created by pausing sys_tx, BER 1e-3 | words, counters and ALARM equal the model (17 skipped, 3 flushed, UNCORR rows of the one-half schedule counted), failed on bound assertions (known issue 13) | `tb-top-linestop-*` (`make tb-late`) |
-| top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late superframe with FEC off, clean superframes after each | words, counters and ALARM equal the model, 4 late superframes counted, all 768 FEC fields of the 3 planned late ones zero, parity sent in the 5 others, failed on bound assertions (known issue 13) | `tb-top-txlate` (`make tb-late`) |
-| top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | words, counters and ALARM equal the model, failed on one bound assertion (known issue 13) | `tb-top-ctrledge` (`make tb-late`) |
-| top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8), (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check | passed at all five, each with 0 refused corrections and 0 residual bits over 6 superframes at BER 1e-3, and (6,2) stopped by `sx_itr_illegal_parameter_pair` | `make tb-params` (`tb-top-params-<i>_<e>`, `tb-top-params-illegal`) |
+| receive core, line stopped for 3,000, 17,000 and 40,000 cycles after a superframe's last word at BER 1e-3 | passed, the stopped superframe flushed, later words bit-exact | `tb-rxc-linestop-3000`, `-17000`, `-40000` |
+| receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run, 9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a superframe (flushed), one half-iteration left with its scan, no final scan | passed, 17 skipped (9, 7 and 1) and 2 flushed as planned, UNCORR rows of the one-half schedule counted | `tb-rxc-linestop-limits` |
+| top, the same line stops and limits created by pausing sys_tx, BER 1e-3 | passed, words, counters and ALARM equal the model (17 skipped, 3 flushed) | `tb-top-linestop-3000`, `-17000`, `-40000`, `-limits` |
+| top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late superframe with FEC off, clean superframes after each | passed, 4 late superframes counted, all 768 FEC fields of the 3 planned late ones zero, parity sent in the 5 others | `tb-top-txlate` |
+| top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | passed, words, counters and ALARM equal the model | `tb-top-ctrledge` |
+| top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8), (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check | passed at all five, each with 0 refused corrections and 0 residual bits over 6 superframes at BER 1e-3, and (6,2) stopped by `sx_itr_illegal_parameter_pair` | `make tb-params` (outside CI) |
 
 Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
 ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic. Every row below was taken
-on the RTL of this tree.
+counts no wire capacitance, so it is optimistic. The rows below were taken
+on the RTL of this tree before the read-out deadline change of sx_itr,
+apart from sx_enc, which was measured after its own change.
 
-@@OURS
-| unit | cells | slack as mapped (ps) | slack after repair_design (ps) |
-|---|---|---|---|
-| sx_bdc | 47,335 | +267 | +885 |
-| sx_syn (MODE 0) | 345,992 | −393 | +959 |
-| sx_ilv (TX 0) | 328,416 | −538 | +1,017 |
-| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 |
-| sx_dat | 387,361 | −2,579 | +413 |
-| sx_enc | 571,662 | +532 | +427 |
-| sx_aln_rx | 9,258 | −4,200 | +275 |
-| sx_aln_tx | 442 | +1,208 | +1,285 |
-| sx_csr | 3,013 | +570 | +586 |
-
-Every negative figure as mapped is a register output or gate driving
-hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
-1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
-remainder lanes of its sx_syn shared one read request, which Yosys merged
-into one read-enable flop per set with 1,248 loads. Each lane now has its
-own request register.
-The sx_dat figure after repair was taken with the commands of
-`syn/repair.sh` before they were placed there.
-@@THEIRS
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
 |---|---|---|---|---|
 | sx_bdc | 50,689 | +920 | +979 | `make synth` |
@@ -208,23 +189,28 @@ The sx_dat figure after repair was taken with the commands of
 | sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
 | sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
-| sx_enc | 570,264 | −5,661 | not measured (run stopped) | `make synth` |
+| sx_enc | 571,662 | +532 | +427 | `make synth` (`syn/synth.sh sx_enc`) |
 | sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
 | sx_csr | 3,080 | +612 | +612 | `make synth` |
 | sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
 
 Every negative figure as mapped is a register output or gate driving
-hundreds of loads, which ABC does not buffer (the sx_enc path starts at a
-flop whose output alone takes 4,903 ps). The repair runs of sx_dat and
-sx_enc were stopped before they reported.
+hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
+1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
+remainder lanes of its sx_syn shared one read request, which Yosys merged
+into one read-enable flop per set with 1,248 loads. Each lane now has its
+own request register, and the sx_enc row was measured after that change.
+The repair run of sx_dat was stopped before it reported.
 
 The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
 after the units. It builds a structural sx_top with the units as black
 boxes, links the unit netlists under it and runs one OpenSTA pass at the
-slow corner on data pins. The worst slack per unit instance, taken at the
-unit's endpoints, is listed below. The linked run took 14 minutes and
-7.5 GB.
+slow corner on data pins. The linked run below used unit netlists
+synthesized before the sx_enc change above, so its u_enc row and its
+worst figure still show the merged read request, and it was not repeated.
+The worst slack per unit instance, taken at the unit's endpoints, is
+listed below. The linked run took 14 minutes and 7.5 GB.
 
 | instance | cells | worst slack as mapped (ps) | start point of that path |
 |---|---|---|---|
@@ -256,105 +242,71 @@ and the units and leaves not laid out are listed with the reason in
 | sx_enc_mux | 2,646 | +895 / +50.1 | +1,027 / +33.2 | 2,981 of 2,981 | 0 | `make pnr` |
 | sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
 | sx_aln_rx | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
-@@END
-
 
 ## Known issues
 
 The items below are open. Each is a known gap, not a passing check.
 
-@@OURS
-1. Timing is not closed as mapped for sx_syn, sx_ilv, sx_itr, sx_dat and
-   sx_aln_rx (see the synthesis table). After repair_design the measured
-   units meet 1,875 ps, but that step counts no wire capacitance.
-2. The whole design (sx_top) has not been synthesized to the end in one
-   run. `make synth` runs it last, and it did not finish in the time this
-   tree was measured.
-3. `make pnr` and `make coverage` do not exist yet. `make formal` is not
-   part of `make ci`.
-3. `make pnr` and `make formal` do not exist yet. No SymbiYosys proof is
-   written, and only sx_syn takes a reduced row count.
-@@THEIRS
-1. Timing is not closed as mapped for sx_itr, sx_dat, sx_enc and sx_aln_rx
-   (see the synthesis table). After repair_design sx_itr and sx_aln_rx meet
-   1,875 ps, but that step counts no wire capacitance. sx_dat and sx_enc
-   have no repaired figure, and the sx_enc path from a flop whose output
-   alone takes 4,903 ps is not fixed.
-2. The whole design (sx_top) has not been synthesized flat to the end. The
-   linked run of `make synth` times it from the unit netlists as mapped, so
-   its figure carries the unbuffered nets of each unit.
-3. `make coverage` and `make formal` do not exist yet. No SymbiYosys proof
-   is written, and only sx_syn takes a reduced row count.
-@@END
-4. The syndrome invariant (every stored syndrome equals its codeword at each
-   half-iteration boundary) and the exactly-once rule for admitted
-   corrections are checked end to end, by bit-exact data and counters
-   against the model and by the sx_itr unit bench, not by concurrent SVA on
-   the design.
-5. A superframe whose decision never arrives, because the line stops after
-   its last word, is neither decoded nor counted as flushed. The rule that a
-   missing decision at the read-out deadline flushes the superframe is not
-   implemented.
-6. Six mutant rows are dropped because their lines are gone, and m31 to
-   m36 were drawn in their place. The sx_itr bench has no case with both
-   sets ready since the scheduler rework, so the set pick for that case is
-   not tested by it.
-7. The top-level toggle test keeps CTRL writes at least 16 words away from
-   superframe starts. Writes at the sampling edges of RX_BYPASS and
-   TX_FEC_EN are tested at the top by `tb-top-ctrledge`, which is outside
-   CI (known issue 13).
-8. `make ci` took 12 minutes on 8 cores from a clean clone, above the
-   ten-minute aim, mostly in Verilator C++ compiles of the wide testbenches.
-9. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
-   other pattern is checked against directly built error patterns and a
-   separate Python version of the decoding rule.
-10. The model's counters are compared with the design's at quiet points
-    only, because the model adds them when a superframe is decided.
-11. The `(* keep *)` attributes that hold register copies apart in sx_syn
+1. Timing is not closed as mapped for sx_itr (−1,021 ps), sx_dat
+   (−1,054 ps) and sx_aln_rx (−272 ps). After repair_design sx_itr and
+   sx_aln_rx meet 1,875 ps, but that step counts no wire capacitance, and
+   sx_dat has no repaired figure in this tree. The new deadline and start
+   logic of sx_itr has no synthesis figure yet.
+2. The whole design has not been synthesized flat. The linked run of `make
+   synth` times it from the unit netlists as mapped, so it carries the
+   unbuffered nets of each unit, and it was run on netlists from before the
+   sx_enc change (u_enc −5,661 ps there, +532 ps for sx_enc alone now).
+3. Layout has passed for three whole units (sx_aln_tx, sx_csr and
+   sx_aln_rx) and six leaves (sx_dat_ptr, sx_itr_map, sx_itr_sched,
+   sx_dat_dly, sx_enc_mux, sx_ilv_wr). sx_bdc (50,689 cells) and
+   sx_ilv_store were not laid out because they exceed what this machine can
+   route. The leaves sx_syn_lane and sx_dat_bank were started but have no
+   checked result, and sx_dat_fq, sx_itr_adm, sx_itr_xq, sx_enc_par,
+   sx_ilv_rd, sx_enc_buf and sx_enc_solve were not started. sx_itr_scan
+   failed twice at pin placement (1,048 pins against 980 positions at best),
+   which is recorded as a miss. No leaf of sx_syn and no part of sx_bdc has
+   a layout, and no unit was laid out at a reduced row count, although
+   sx_itr and sx_dat now take one.
+4. sx_aln_rx keeps only +1.4 ps of hold slack at BC after layout. A unit
+   layout assumes a fifth of the period at each port, and the sum across a
+   boundary is checked only by the linked run on netlists as mapped. The
+   false path from rst_n also drops the recovery and removal checks of the
+   asynchronous reset.
+5. No gate-level simulation was run: neither a netlist of sx_top or of a
+   reduced configuration against the model, nor a netlist started from X in
+   Icarus. Only the RTL of the aligners and the register block is checked
+   from X (`test-xprop`).
+6. The formal proofs cover the correction FIFO, the flip queue with its
+   bank, admission, the syndrome bypass of one sx_syn lane at 32 rows and
+   the delay line, at the reduced sizes argued in `formal/README.rst`. The
+   three invariants of the iterated path (syndromes at each boundary,
+   exactly-once corrections, valid delay of the whole receive path) are not
+   proved across sx_syn, sx_itr and sx_dat together at a small row count.
+   They are checked as SVA in simulation. The flip proof assumes the address
+   plan that keeps the stream off a macro taking a flip, and the queue and
+   admission proofs are composed by shared assumptions, not in one harness.
+7. Some formal properties have no concurrent SVA twin in the bound checkers:
+   exactly-once and order of the correction FIFO, order of the flip queue,
+   the per-lane rank, room and deadline of admission, the bypass value of
+   sx_syn, and the delay of sx_dat_dly on its own.
+8. The syndrome-invariant checker reads the syndrome RAM by hierarchical
+   name, so it relies on sx_ram_2p keeping 32 by 32 arrays in flops. It does
+   not check the starting syndromes, which `test-ilvsyn` and the data
+   scoreboards check.
+9. Coverage counts line points in procedural code only, because Verilator
+   places none on continuous assignments, and it runs a subset of the
+   top-level tests (`dv/coverage/README.rst`).
+10. m14 is proved equivalent by eqy at DEC_ENGINES 4 only. m12 was dropped
+    when its line was rewritten. Two ready syndrome sets on one edge cannot
+    occur, which is now an assertion (a_one_set_ready), so the set pick for
+    that case has no test.
+11. CI_TIME_ITEM
+12. The parameter corners run 6 superframes each at BER 1e-3, outside CI.
+    Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only.
+13. `test-code` runs the galois BCH decoder on 10 patterns per set. Every
+    other pattern is checked against directly built error patterns and a
+    separate Python version of the decoding rule.
+14. The model's counters are compared with the design's at the end of each
+    test only, because the model adds them when a superframe is decided.
+15. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
-@@OURS
-12. `make test-enc-late` (the encoder unit case of late superframes, outside
-    CI) fails. Its own checks pass (zero fill, the late event at t119 +
-    D_enc, both sides of SX_TX_LATE_SPAN), but the assertion
-    a_page_not_in_use of the encoder checker fires, because a late
-    superframe leaves its page to the solver while the mux is still in it.
-    That assertion must allow for late superframes.
-13. The top-level tests of `make tb-late` fail on bound checker assertions
-    alone, while every word, counter and ALARM equals the model.
-    a_page_not_in_use of the encoder checker fires whenever a solve writes
-    the page of a superframe whose word 0 has already left, which a sys_tx
-    pause after word 0 or a late superframe causes, and a_apb_error_unmapped
-    of the top checker still treats CNT_TX_LATE (0x048) as unmapped. These
-    tests stay outside CI until the checkers follow the interface
-    specification.
-12. The flip landing bound of the microarchitecture specification (section
-    8), edge n + 3 + 2(L + k) for a non-zero L + k, fails its proof (`make
-    formal-known`). A flip with one flip of the same cycle ahead of it in an
-    empty queue lands at n + 6. The design meets n + 4 + 2(L + k), which is
-    the bound the admission deadline and the sx_dat checker use.
-13. The formal proofs run reduced instances (see `formal/README.rst`),
-    assume the address plan that keeps the stream off a macro taking a
-    flip, and prove sx_syn on one lane with the Horner port on the other
-    set. The queue and admission proofs are composed by their shared
-    assumptions, not in one harness.
-14. `make coverage` fails on two cover points. No test lets both syndrome
-    sets become ready on one edge (c_both_sets_ready), and a RX_BYPASS
-    write at its capture edge (c_bypass_write_at_sample) is reached only by
-    `tb-top-ctrledge`, which fails (known issue 13). Its run took 23 minutes
-    on the shared machine, above the aim of about 12, and it measures a
-    subset of the top-level tests (`dv/coverage/README.rst`). Verilator
-    places line points in procedural code only, so continuous assignments
-    are not in the line figure.
-@@THEIRS
-12. Layout has passed for three whole units (sx_aln_tx, sx_csr and
-    sx_aln_rx) and six leaves of sx_itr, sx_dat, sx_ilv and sx_enc.
-    sx_bdc, sx_ilv_store and ten other leaves were not laid out (see
-    `doc/physical.rst`), so no leaf of sx_syn has a result yet. sx_aln_rx
-    keeps only +1.4 ps of hold slack at BC.
-13. A unit layout assumes a fifth of the period at each port. The sum
-    across a boundary is checked only by the linked run of `make synth`,
-    on netlists as mapped.
-14. The false path from rst_n also drops the recovery and removal checks
-    of the asynchronous reset, which will be timed only once a top-level
-    reset tree exists.
-@@END
