@@ -52,9 +52,9 @@ test-ilvsyn:
 test-enc:
 	python3 dv/units/enc/run_enc.py
 
-# Late superframes at the unit level, outside CI until a_page_not_in_use in
-# sx_enc_chk.sv allows for them
-test-enc-late:
+# Late superframes at the unit level. It shares the encoder bench build, so
+# it waits for test-enc.
+test-enc-late: | test-enc
 	python3 dv/units/enc/run_enc.py overdue
 
 test-dat: dat
