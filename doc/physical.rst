@@ -102,8 +102,12 @@ the synthesized design.
 4 Layout results
 ================
 
-Every row below was measured by ``make pnr PNR_UNITS=<unit>`` on the RTL
-of this tree and passed the check. Slacks are in ps after extraction, area
+Every row below was measured by ``make pnr PNR_UNITS=<unit>`` and passed
+the check. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux were laid out on
+the RTL of this tree. The other rows were laid out on the RTL before its
+last changes, which left sx_aln_tx, sx_aln_rx, sx_dat_dly and sx_ilv_wr
+untouched and made the row count of sx_itr_map a parameter whose default
+gives the same netlist. Slacks are in ps after extraction, area
 is the placed cell area including macros, utilization is the final one of
 the core, and time and memory are the wall-clock time and the peak of the
 whole flow on a shared machine.
@@ -113,12 +117,12 @@ Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets 
                               (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
 ============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
 sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5
-sx_csr        3,845   0       472.0   44.7   465     13.1   831     20.7   3,689   0    20.7   2.4
-sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    6.1    1.2
+sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0
+sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1
 sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5
-sx_itr_sched  1,157   0       135.1   44.9   900     41.2   1,302   34.0   1,029   0    20.2   1.5
+sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3
 sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2
-sx_enc_mux    2,646   0       284.8   55.1   895     50.1   1,027   33.2   2,981   0    15.7   1.8
+sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4
 sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9
 sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6
 ============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
@@ -129,7 +133,8 @@ clock tree, tap and tie cells added by the flow but not filler cells.
 The sx_aln_rx time adds its two runs (53.6 minutes until the first was
 killed for memory in detailed routing, 40.2 minutes for the second, which
 resumed at detailed routing), and its four macros are fakeregfile_128x64
-tiles of the frame history. Leaves were laid out with their default parameters, which are the values
+tiles of the frame history. Leaves were laid out with their default
+parameters, which are the values
 the decoder instantiates (sx_dat_dly with DELAY 4,793 and WIDTH 3, for
 example). The three macros of sx_dat_dly are fakeregfile_128x64 tiles.
 
@@ -151,13 +156,14 @@ sx_bdc              50,689      one module without leaves, and its only
                                 decoder. At about 18 GB for 60,000 cells
                                 it needs more than the 12 GB allowed.
 sx_ilv_store        about 70k   about 35,000 flops, too large
-sx_syn_lane         5,185       still routing when this table was written
+sx_syn_lane         5,185       run ended in detailed routing without a
+                                result (the process was killed)
 sx_itr_scan         1,270       both runs stopped at pin placement, with
                                 724 pin positions at 40 % utilization and
                                 980 at 20 % for 1,048 pins. The core is set
                                 to 15 % for the next run, which has not
                                 been made.
-sx_dat_bank         2,637       still running when this table was written
+sx_dat_bank         2,637       run left without a checked result
 sx_dat_fq           5,650       queued, not reached
 sx_itr_adm          9,035       queued, not reached
 sx_itr_xq           9,411       queued, not reached

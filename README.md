@@ -178,9 +178,11 @@ ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic. The rows below were taken
-on the RTL of this tree before the read-out deadline change of sx_itr,
-apart from sx_enc, which was measured after its own change.
+counts no wire capacitance, so it is optimistic. The sx_itr, sx_dat and
+sx_csr rows were taken on their RTL before the read-out deadline logic, the
+row-count parameter and the TX_LATE counter, and were not repeated. The
+other units are unchanged since, and sx_enc was measured after its own
+change.
 
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
 |---|---|---|---|---|
@@ -227,19 +229,21 @@ listed below. The linked run took 14 minutes and 7.5 GB.
 
 Units were laid out with `make pnr` (OpenROAD-flow-scripts, WC and BC
 corners, 1,875 ps). The units that passed are listed below, with the worst
-slack after extraction. The large units were laid out as their leaves,
-and the units and leaves not laid out are listed with the reason in
-`doc/physical.rst`.
+slack after extraction. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux
+were laid out on the RTL of this tree, and the others on the RTL before its
+last changes, which did not touch them apart from the row-count parameter
+of sx_itr_map. The large units were laid out as their leaves, and the units
+and leaves not laid out are listed with the reason in `doc/physical.rst`.
 
 | unit or leaf | cells | WC setup / hold (ps) | BC setup / hold (ps) | nets routed | DRC | make target |
 |---|---|---|---|---|---|---|
 | sx_aln_tx | 1,149 | +1,085 / +20.5 | +1,325 / +26.0 | 1,260 of 1,260 | 0 | `make pnr` |
-| sx_csr | 3,845 | +465 / +13.1 | +831 / +20.7 | 3,689 of 3,689 | 0 | `make pnr` |
+| sx_csr | 4,094 | +473 / +16.8 | +822 / +21.4 | 3,925 of 3,925 | 0 | `make pnr` |
 | sx_dat_ptr | 245 | +809 / +63.1 | +983 / +41.2 | 196 of 196 | 0 | `make pnr` |
 | sx_itr_map | 1,023 | +966 / +35.0 | +1,294 / +34.8 | 939 of 939 | 0 | `make pnr` |
-| sx_itr_sched | 1,157 | +900 / +41.2 | +1,302 / +34.0 | 1,029 of 1,029 | 0 | `make pnr` |
+| sx_itr_sched | 1,041 | +939 / +32.2 | +1,248 / +30.7 | 923 of 923 | 0 | `make pnr` |
 | sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
-| sx_enc_mux | 2,646 | +895 / +50.1 | +1,027 / +33.2 | 2,981 of 2,981 | 0 | `make pnr` |
+| sx_enc_mux | 2,702 | +836 / +49.9 | +993 / +30.7 | 3,043 of 3,043 | 0 | `make pnr` |
 | sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
 | sx_aln_rx | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
 
