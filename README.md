@@ -94,7 +94,7 @@ structural checks) and `test` (every unit and top-level test), then
 `formal` (SymbiYosys proofs, `formal/README.rst`), `coverage` (line, branch
 and cover-point coverage, `dv/coverage/README.rst`) and `mutants`
 (`dv/mutants/README.rst`). From a clean clone with an empty HOME, `.ci/run`
-took 23 minutes on 8 cores. The tools are Verilator 5.052 with
+took 23 and 24 minutes in two runs on 8 cores. The tools are Verilator 5.052 with
 verilator_coverage, Yosys with read_slang, SymbiYosys with bitwuzla and
 abc, eqy, slang, Icarus Verilog, gcc and Python 3.
 
