@@ -16,9 +16,14 @@ module sx_ram_2p #(
     output wire [ WIDTH-1:0] ram_rd_data
 );
 
+  // Flop or macro choice
   localparam FLOP_MAX_BITS = 4096;
+  localparam TILE_MIN_DEPTH = 32;
+  localparam TILE_MIN_BITS = 513;
   localparam SHAPE_OK = (DEPTH >= 2) && ((1 << ADDR_W) >= DEPTH);
-  localparam USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
+  localparam USE_TILES = (DEPTH * WIDTH > FLOP_MAX_BITS) ||
+      ((DEPTH >= TILE_MIN_DEPTH) && (DEPTH * WIDTH >= TILE_MIN_BITS));
+  localparam USE_FLOPS = !USE_TILES;
 
   // Macro choice and tiling
   localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
@@ -94,6 +99,9 @@ module sx_ram_2p #(
       // Macro tiles
       // ---------------------------------------------------------------------
 
+      // The register file Liberty states no read-during-write behaviour. The
+      // old word on a read of the address being written comes from the
+      // simulation model and must be confirmed for the macro at sign-off.
       wire [TILE_ROWS*PAD_WIDTH-1:0] ram_tile_data;
 
       genvar row;

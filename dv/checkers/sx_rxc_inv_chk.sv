@@ -404,10 +404,15 @@ module sx_rxc_inv_chk #(
     int          bad_count;
 
     function automatic logic [31:0] stored(input logic set, input int address);
-      // Read straight from the RAM flops, because the check must see what
-      // the next half-iteration will read and not the port.
-      if (set) return u_syn.g_lane[lane].u_lane.g_set[1].u_ram.g_flops.ram_array[address];
-      return u_syn.g_lane[lane].u_lane.g_set[0].u_ram.g_flops.ram_array[address];
+      // Read straight from the register file model, because the check must
+      // see what the next half-iteration will read and not the port. Bits 32
+      // to 45 of the macro word are padding.
+      if (set) begin
+        return u_syn.g_lane[lane].u_lane.g_set[1].u_ram.g_tiles.g_row[0].g_col[0].g_32x46.u_macro
+            .mem_array[address][31:0];
+      end
+      return u_syn.g_lane[lane].u_lane.g_set[0].u_ram.g_tiles.g_row[0].g_col[0].g_32x46.u_macro
+          .mem_array[address][31:0];
     endfunction
 
     always_ff @(posedge clk or negedge rst_n) begin

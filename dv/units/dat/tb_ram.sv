@@ -295,7 +295,7 @@ endmodule
 
 module tb_ram;
 
-  localparam int CASES = 12;
+  localparam int CASES = 15;
 
   logic                    clk;
   logic                    start;
@@ -327,7 +327,7 @@ module tb_ram;
       errors[2],
       checks[2]
   );
-  tb_ram_2p_case #(32, 32, 5, 32'hA11C_0004) u_2p_flops (
+  tb_ram_2p_case #(32, 32, 5, 32'hA11C_0004) u_2p_32x32 (
       clk,
       start,
       done[3],
@@ -391,6 +391,29 @@ module tb_ram;
       checks[11]
   );
 
+  // Both sides of the flop limit of sx_ram_2p
+  tb_ram_2p_case #(32, 16, 5, 32'hA11C_000D) u_2p_32x16 (
+      clk,
+      start,
+      done[12],
+      errors[12],
+      checks[12]
+  );
+  tb_ram_2p_case #(32, 17, 5, 32'hA11C_000E) u_2p_32x17 (
+      clk,
+      start,
+      done[13],
+      errors[13],
+      checks[13]
+  );
+  tb_ram_2p_case #(31, 64, 5, 32'hA11C_000F) u_2p_31x64 (
+      clk,
+      start,
+      done[14],
+      errors[14],
+      checks[14]
+  );
+
   initial begin
     int unsigned passed;
     int unsigned failed;
@@ -398,7 +421,7 @@ module tb_ram;
         "sp_16x40_flops",
         "sp_64x256",
         "sp_256x256",
-        "2p_32x32_flops",
+        "2p_32x32",
         "2p_298x48",
         "2p_32x200",
         "2p_64x100",
@@ -406,7 +429,10 @@ module tb_ram;
         "2p_10x500",
         "dly_49",
         "dly_50",
-        "dly_700"
+        "dly_700",
+        "2p_32x16_flops",
+        "2p_32x17",
+        "2p_31x64_flops"
     };
     start = 0;
     repeat (2) @(negedge clk);
