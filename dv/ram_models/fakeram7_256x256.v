@@ -16,6 +16,12 @@ module fakeram7_256x256 (
 
   reg [BITS-1:0] mem_array[0:WORDS-1];
 
+`ifdef FORMAL
+  // Left undriven in proofs, where setundef makes it free in every cycle.
+  // A constant x there would be left to the optimizer.
+  wire [BITS-1:0] rdata_free;
+`endif
+
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem_array[addr_in] <= wd_in;
@@ -28,7 +34,11 @@ module fakeram7_256x256 (
     if (ce_in && !we_in) begin
       rd_out <= mem_array[addr_in];
     end else begin
+`ifdef FORMAL
+      rd_out <= rdata_free;
+`else
       rd_out <= {BITS{1'bx}};
+`endif
     end
   end
 

@@ -19,6 +19,12 @@ module fakeregfile_32x46 (
 
   reg [BITS-1:0] mem_array[0:WORDS-1];
 
+`ifdef FORMAL
+  // Left undriven in proofs, where setundef makes it free in every cycle.
+  // A constant x there would be left to the optimizer.
+  wire [BITS-1:0] rdata_free;
+`endif
+
   always @(posedge wclk) begin
     if (wen_in) begin
       mem_array[waddr_in] <= (mem_array[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -31,7 +37,11 @@ module fakeregfile_32x46 (
     if (ren_in) begin
       rdata_out <= mem_array[raddr_in];
     end else begin
+`ifdef FORMAL
+      rdata_out <= rdata_free;
+`else
       rdata_out <= {BITS{1'bx}};
+`endif
     end
   end
 
