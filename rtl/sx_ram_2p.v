@@ -16,14 +16,13 @@ module sx_ram_2p #(
     output wire [ WIDTH-1:0] ram_rd_data
 );
 
-  // Flop or macro choice
+  // Flops or register files
   localparam FLOP_MAX_BITS = 4096;
-  localparam TILE_MIN_DEPTH = 32;
-  localparam TILE_MIN_BITS = 513;
+  localparam DEEP_DEPTH = 32;
+  localparam FLOP_MAX_DEEP_BITS = 512;
   localparam SHAPE_OK = (DEPTH >= 2) && ((1 << ADDR_W) >= DEPTH);
-  localparam USE_TILES = (DEPTH * WIDTH > FLOP_MAX_BITS) ||
-      ((DEPTH >= TILE_MIN_DEPTH) && (DEPTH * WIDTH >= TILE_MIN_BITS));
-  localparam USE_FLOPS = !USE_TILES;
+  localparam USE_FLOPS = (DEPTH * WIDTH <= FLOP_MAX_BITS) &&
+      ((DEPTH < DEEP_DEPTH) || (DEPTH * WIDTH <= FLOP_MAX_DEEP_BITS));
 
   // Macro choice and tiling
   localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
