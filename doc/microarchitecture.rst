@@ -93,7 +93,8 @@ decision that arrives in the same cycle. The first superframe after reset
 takes set 0.
 
 The page store has two information pages and, in the receive instance, a
-two-page FEC store, in 16 banks of 64 by 32 bits. An entry at column c of
+two-page FEC store, in 16 banks of 64 by 32 bits. Each bank is one 32-word
+sx_ram_2p per page, so a store holds 32 register files. An entry at column c of
 sub-block b is placed in bank (b − c) mod 16. The skew is a difference and
 not a sum, because one FEC word can end one column and start the next, and
 a sum would put two of its entries in one bank. Each group leaves in 32
@@ -108,7 +109,7 @@ page.
 
 sx_syn (parameter MODE = 0 syndrome, 1 remainder) holds two sets of 2 × 512
 words of 32 bits in 64 banks (set, code, bank = row mod 16), each a
-32-word 1R1W RAM behind ``sx_ram_2p``.
+32-word 1R1W RAM behind ``sx_ram_2p`` in one fakeregfile_32x46.
 
 Horner port. Every ilv cycle reads the 32 rows it names in the set it
 names, applies S ← STEP(S) ⊕ SEG(segment) and writes them back (group 31
@@ -353,3 +354,60 @@ each captures its own copy at the start of every superframe (sx_itr for
 RX_BYPASS, sx_enc for TX_FEC_EN), so the captured word travels with the
 superframe. The receive aligner keeps a 510 by 32 search history in
 sx_ram_2p, one entry for each word slot of the frame period.
+
+11 RAM wrappers
+===============
+
+Every RAM sits behind ``sx_ram_2p`` (one read and one write port) or
+``sx_ram_sp`` (one port). Both return read data one cycle after an enabled
+read, and the data is defined only in that cycle. A read and a write of one
+address of sx_ram_2p at one edge return the old word. Every user takes read
+data only in the cycle after its own enabled read. The Horner start of
+sx_syn_lane selects zero instead of the read word, and sx_ilv_rd masks the
+page it did not read.
+
+sx_ram_2p chooses flops or register file tiles from its shape, as given in
+the following table.
+
+=================================================  ===========================
+Shape                                              Implementation
+=================================================  ===========================
+fewer than 32 words and at most 4,096 bits         flops and a read mux
+32 words or more and at most 512 bits              flops and a read mux
+32 words or more and more than 512 bits            register file tiles
+more than 4,096 bits                               register file tiles
+=================================================  ===========================
+
+The tile is fakeregfile_32x46 up to 32 words, fakeregfile_64x64 up to 64
+words and fakeregfile_128x64 above. Tiles are placed side by side for the
+width, with unused data bits written as zero, and stacked for the depth,
+with a registered row select on the read side.
+
+Note that the register file Liberty states no read-during-write behaviour.
+The old word on a read of the address being written is a property of the
+simulation models only, and it must be confirmed with the macro before
+sign-off.
+
+sx_ram_sp takes the two platform SRAM shapes (64 by 256 and 256 by 256) and
+flops up to 4,096 bits, and any other shape stops elaboration. Its two users
+(the data buffer and the encoder delay buffer) are both on SRAMs. The
+register files have separate read and write ports, so the rule of sx_ram_2p
+has no single-port counterpart.
+
+The macros of sx_top are listed in the following table. They were counted
+by Yosys on the elaborated design after ``hierarchy``, the front end of
+``make elab``.
+
+==================  =====  ====================================================
+Macro               Count  Users
+==================  =====  ====================================================
+fakeregfile_32x46   272    sx_syn, 64 in each of 2 instances. sx_ilv_store,
+                           32 in each of 3 stores (receive information and
+                           FEC, transmit information). sx_enc_par, 8 banks of
+                           6 tiles.
+fakeregfile_128x64  9      sx_aln_rx history (4), sx_dat_dly of sx_dat (3),
+                           sx_enc_buf timeline (2)
+fakeram7_64x256     96     sx_dat_bank
+fakeram7_256x256    16     sx_enc_buf
+total               393
+==================  =====  ====================================================
