@@ -8,8 +8,10 @@ Sardonyx-FEC design review
 The architecture was reviewed before design work by working concrete cases
 through it. A second pass covered the data buffer, the slip rule and buffer
 sharing. A third pass covered the late-superframe rules of both paths
-(rows S4 and S5) before their RTL, and its findings are rows L1 to L6. Row
-P1 was found by a formal proof. Each finding below gives the failing case, its severity, the fix
+(rows S4 and S5) before their RTL, and its findings are rows L1 to L6. A
+fourth pass covered the mapping of the 32-word RAMs to register files before
+its RTL, and its findings are rows T1 to T6. Row P1 was found by a formal
+proof. Each finding below gives the failing case, its severity, the fix
 and the test or run that covers it. A test named here is a make target or a
 test within one.
 
@@ -233,3 +235,66 @@ test within one.
      - The bound is corrected to n + 4 + 2(L + k), which the admission
        deadline and the sx_dat checker already used.
      - ``make formal`` (flip queue landing proof).
+   * - T1
+     - With 32 by 32 arrays in register files, the ilvsyn bench (its syn,
+       rem and lint targets) and the sx_syn proof name no register file
+       model, so they stop on a missing module.
+     - serious
+     - The ilvsyn Makefile names the register file models. The sx_syn proof
+       needs none, because it runs at ROWS 32, whose two-word RAMs stay in
+       flops. Every other build already named the models, and synthesis and
+       layout take the macros from their Liberty as black boxes.
+     - ``test-ilvsyn`` and its lint target, ``make lint``, ``make elab``,
+       ``make formal``, ``make synth`` (sx_syn, sx_ilv and sx_enc alone).
+   * - T2
+     - The invariant checker and the sx_syn proof read the syndrome RAM as
+       ``u_ram.g_flops.ram_array``, a scope that no longer exists for a 32 by
+       32 array.
+     - serious
+     - sx_rxc_inv_chk reads bits 31 to 0 of the memory of the
+       fakeregfile_32x46 model. The proof keeps its path, since its RAMs
+       are still flops.
+     - ``tb-rxc-ber``, ``tb-rxc-reset``, ``tb-rxc-linestop-limits``,
+       ``tb-top-loop`` and ``tb-top-reset`` (every half-iteration boundary
+       compared), ``make formal`` (sx_syn prove and cover).
+   * - T3
+     - The models drive a constant x on read data outside the cycle after
+       an enabled read. In a proof that value is left to the optimizer
+       rather than made free, so reliance on it could pass.
+     - minor
+     - Under FORMAL the models drive it from an undriven wire, which the
+       proof flow turns into a free value in every cycle.
+     - None in the tree, because no harness of ``make formal`` instantiates
+       a macro model.
+   * - T4
+     - A user that takes read data in a cycle not following an enabled read
+       sees a held word from flops but unknown data from a register file.
+     - minor
+     - None needed. The Horner start selects zero, cross updates always
+       read, sx_ilv_rd masks the page it did not read, and sx_itr and
+       sx_enc_solve use the data exactly two cycles after the request.
+     - The Verilator benches, which give unread data a random value
+       (``--x-assign unique``): ``test-ilvsyn``, ``test-enc``,
+       ``test-enc-late``, ``test-xchk`` and the receive-core and top-level
+       tests of T2.
+   * - T5
+     - The register file clock to output (218 ps) is two to three times that
+       of a flop, which lengthens the Horner read-modify-write of
+       sx_syn_lane. The 50 ps hold of the macro inputs at BC must be met at
+       every driven input pin.
+     - minor
+     - None needed for setup. The worst path from a macro output, through
+       the Horner step to a macro input, arrives at 676 ps as mapped. The
+       224 new macros have 44 driven input pins each (the write mask and
+       the padding bits are constant), about 9,900 pins that layout must
+       check and buffer for hold, which has not been run.
+     - ``make synth`` (sx_syn and sx_ilv alone, README).
+   * - T6
+     - A read and a write of one address at one edge return the old word in
+       the simulation model only, and the register file Liberty does not
+       state it.
+     - minor
+     - Stated in sx_ram_2p and in the microarchitecture (section 11), to be
+       confirmed with the macro before sign-off.
+     - ``test-dat`` (wrapper cases with same-address reads and writes
+       against the model only).
