@@ -13,9 +13,11 @@ every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
 The five units that exceed what this machine can route (sx_syn, sx_ilv,
-sx_itr, sx_dat and sx_enc) are laid out as their leaf modules instead. The
-whole design is timed separately by linking the synthesized unit netlists
-under sx_top (section 6).
+sx_itr, sx_dat and sx_enc) are laid out as their leaf modules instead.
+sx_syn and sx_ilv were counted among them while their 32-word RAMs were
+flops, and no whole layout of either has been tried since they moved to
+register files. The whole design is timed separately by linking the
+synthesized unit netlists under sx_top (section 6).
 
 2 Flow
 ======
@@ -146,18 +148,24 @@ The units and leaves below were not laid out.
 ==================  ==========  ===============================================
 Unit or leaf        Cells       Reason
 ==================  ==========  ===============================================
-sx_syn, whole       373,282     larger than what routes on this machine
-sx_ilv, whole       353,318     larger than what routes on this machine
+sx_syn, whole       48,143      not run since its RAMs were placed in
+                                register files (64 macros)
+sx_ilv, whole       32,719      not run since its RAMs were placed in
+                                register files (64 macros)
 sx_itr, whole       312,054     larger than what routes on this machine
 sx_dat, whole       429,228     larger than what routes on this machine
-sx_enc, whole       570,264     larger than what routes on this machine
+sx_enc, whole       88,372      larger than what routes on this machine
 sx_bdc              50,689      one module without leaves, and its only
                                 parameter (TAG_W) does not shrink the
                                 decoder. At about 18 GB for 60,000 cells
                                 it needs more than the 12 GB allowed.
-sx_ilv_store        about 70k   about 35,000 flops, too large
-sx_syn_lane         5,185       run ended in detailed routing without a
-                                result (the process was killed)
+sx_ilv_store        2,048       not run since its 32 RAMs were placed in
+                                fakeregfile_32x46 macros (it had about
+                                35,000 flops before)
+sx_syn_lane         935         not run since its 2 RAMs were placed in
+                                fakeregfile_32x46 macros. The earlier run,
+                                with the RAMs in flops (5,185 cells), ended
+                                in detailed routing without a result.
 sx_itr_scan         1,270       both runs stopped at pin placement, with
                                 724 pin positions at 40 % utilization and
                                 980 at 20 % for 1,048 pins. The core is set
@@ -175,7 +183,9 @@ sx_enc_solve        21,300      not queued for lack of time
 
 The cell counts of the whole units are as mapped by ``make synth``. The
 counts of leaves are generic gate counts from Yosys before mapping, used
-only to order the runs.
+only to order the runs, with the macros of a leaf counted as one cell each.
+The counts of sx_syn, sx_ilv, sx_enc, sx_ilv_store and sx_syn_lane were
+taken after the RAM change, the others before it.
 
 6 Whole-design timing
 =====================
@@ -185,7 +195,10 @@ The synthesized unit netlists are linked under a structural sx_top by
 the slow corner on data pins, with the port budgets of ``sx.sdc`` at the
 chip pins. The synchronized reset net is cut, because it is unbuffered in
 this netlist and feeds only asynchronous reset pins and pready. The result
-is listed below, per unit instance at its endpoints.
+is listed below, per unit instance at its endpoints. It was run on unit
+netlists synthesized before the 32-word RAMs of sx_syn and sx_ilv moved to
+register files, so the rows of u_rxc.u_syn, u_rxc.u_ilv and u_enc and the
+total are stale.
 
 =============  ==========  ==================  ===============================
 Instance       Cells       Worst slack (ps)    Start point of that path
