@@ -179,32 +179,43 @@ ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic. The sx_itr, sx_dat and
-sx_csr rows were taken on their RTL before the read-out deadline logic, the
-row-count parameter and the TX_LATE counter, and were not repeated. The
-other units are unchanged since, and sx_enc was measured after its own
-change.
+counts no wire capacitance, so it is optimistic. The sx_syn, sx_ilv and
+sx_enc rows were measured after the 32-word RAMs of more than 512 bits were
+placed in register files, each unit synthesized alone as `make synth` calls
+it, and repair_design was not run on them. Every other row was measured
+before that change. The sx_itr, sx_dat and sx_csr rows were taken on their
+RTL before the read-out deadline logic, the row-count parameter and the
+TX_LATE counter, and were not repeated. sx_dat holds no RAM that the change
+moves, and the other units are unchanged since.
 
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
 |---|---|---|---|---|
 | sx_bdc | 50,689 | +920 | +979 | `make synth` |
-| sx_syn (MODE 0) | 373,282 | +915 | +1,094 | `make synth` |
-| sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
+| sx_syn (MODE 0), 7,428 flops and 64 register files | 48,143 | +1,094 | not run | `make synth` (`syn/synth.sh sx_syn`) |
+| sx_ilv (TX 0), 6,104 flops and 64 register files | 32,719 | +918 | not run | `make synth` (`syn/synth.sh sx_ilv`) |
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
 | sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
-| sx_enc | 571,662 | +532 | +427 | `make synth` (`syn/synth.sh sx_enc`) |
+| sx_enc, 15,066 flops and 162 macros | 88,372 | +748 | not run | `make synth` (`syn/synth.sh sx_enc`) |
 | sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
 | sx_csr | 3,080 | +612 | +612 | `make synth` |
-| sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
+| sx_top, linked from the unit netlists (stale, see below) | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
 
 Every negative figure as mapped is a register output or gate driving
 hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
 1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
 remainder lanes of its sx_syn shared one read request, which Yosys merged
 into one read-enable flop per set with 1,248 loads. Each lane now has its
-own request register, and the sx_enc row was measured after that change.
-The repair run of sx_dat was stopped before it reported.
+own request register, and the sx_enc row of the earlier table (571,662
+cells, +532 ps as mapped and +427 ps after repair_design) was measured
+after that change. The repair run of sx_dat was stopped before it
+reported.
+
+Before the RAM change sx_syn had 373,282 cells (+915 ps as mapped) and
+sx_ilv 353,318 (+907 ps). The worst path that starts at a register file in
+sx_syn is the Horner read-modify-write of sx_syn_lane, which arrives at
+676 ps as mapped (218 ps of it the macro clock to output), with +1,149 ps
+of slack. In sx_ilv the worst such path has +1,260 ps.
 
 The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
 after the units. It builds a structural sx_top with the units as black
@@ -212,6 +223,8 @@ boxes, links the unit netlists under it and runs one OpenSTA pass at the
 slow corner on data pins. The linked run below used unit netlists
 synthesized before the sx_enc change above, so its u_enc row and its
 worst figure still show the merged read request, and it was not repeated.
+It also predates the RAM change, so its u_enc, u_rxc.u_syn and u_rxc.u_ilv
+rows and its total are stale.
 The worst slack per unit instance, taken at the unit's endpoints, is
 listed below. The linked run took 14 minutes and 7.5 GB.
 
@@ -260,13 +273,16 @@ The items below are open. Each is a known gap, not a passing check.
 2. The whole design has not been synthesized flat. The linked run of `make
    synth` times it from the unit netlists as mapped, so it carries the
    unbuffered nets of each unit, and it was run on netlists from before the
-   sx_enc change (u_enc −5,661 ps there, +532 ps for sx_enc alone now).
+   sx_enc change (u_enc −5,661 ps there, +748 ps for sx_enc alone now) and
+   before the RAM change, so its cell total of 2,051,474 is stale.
 3. Layout has passed for three whole units (sx_aln_tx, sx_csr and
    sx_aln_rx) and six leaves (sx_dat_ptr, sx_itr_map, sx_itr_sched,
-   sx_dat_dly, sx_enc_mux, sx_ilv_wr). sx_bdc (50,689 cells) and
-   sx_ilv_store were not laid out because they exceed what this machine can
-   route. The leaves sx_syn_lane and sx_dat_bank were started but have no
-   checked result, and sx_dat_fq, sx_itr_adm, sx_itr_xq, sx_enc_par,
+   sx_dat_dly, sx_enc_mux, sx_ilv_wr). sx_bdc (50,689 cells) was not laid
+   out because it exceeds what this machine can route. sx_ilv_store and
+   sx_syn_lane have been small since their RAMs moved to register files
+   (2,048 and 935 generic cells with 32 and 2 macros) and have not been
+   laid out since. sx_dat_bank was started but has no checked result, and
+   sx_dat_fq, sx_itr_adm, sx_itr_xq, sx_enc_par,
    sx_ilv_rd, sx_enc_buf and sx_enc_solve were not started. sx_itr_scan
    failed twice at pin placement (1,048 pins against 980 positions at best),
    which is recorded as a miss. No leaf of sx_syn and no part of sx_bdc has
@@ -295,8 +311,9 @@ The items below are open. Each is a known gap, not a passing check.
    the per-lane rank, room and deadline of admission, the bypass value of
    sx_syn, and the delay of sx_dat_dly on its own.
 8. The syndrome-invariant checker reads the syndrome RAM by hierarchical
-   name, so it relies on sx_ram_2p keeping 32 by 32 arrays in flops. It does
-   not check the starting syndromes, which `test-ilvsyn` and the data
+   name, so it relies on sx_ram_2p placing a 32 by 32 array in one
+   fakeregfile_32x46 and on the memory name inside its simulation model. It
+   does not check the starting syndromes, which `test-ilvsyn` and the data
    scoreboards check.
 9. Coverage counts line points in procedural code only, because Verilator
    places none on continuous assignments, and it runs a subset of the
@@ -314,3 +331,8 @@ The items below are open. Each is a known gap, not a passing check.
     test only, because the model adds them when a superframe is decided.
 14. The `(* keep *)` attributes that hold register copies apart in sx_syn
     and sx_ilv are Yosys-specific.
+15. The register files are characterized with 50 ps of hold at BC, and the
+    224 that hold the syndrome and interleaver RAMs have about 9,900 driven
+    input pins, none of which has been through layout. Their Liberty does
+    not state the read of a word written at the same edge, which the
+    models and the wrapper test take as the old word.
