@@ -143,7 +143,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_bdc against independent galois vectors | 6,982 passed | `test-bdc-smoke` |
 | sx_ilv and sx_syn against an independent Python computation | 9 runs passed | `test-ilvsyn` |
 | sx_itr against an independent Python schedule, queue overflow, same-bank bursts, read-out deadlines and late starts | 206 passed | `test-itr` |
-| sx_dat delay, gap restart, flip landing | 20 passed | `test-dat` |
+| sx_dat delay, gap restart, flip landing, and the RAM wrappers (including both sides of the flop limits of sx_ram_2p) | 23 passed | `test-dat` |
 | sx_enc codeword closure and FEC fields against an independent Python encoder | 9 passed | `test-enc` |
 | sx_enc late superframes (the 2,000-cycle pause, spans of SX_TX_LATE_SPAN and one above, FEC off) | 1 run, 12 superframes, 4 late, passed | `test-enc-late` |
 | aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
@@ -206,10 +206,9 @@ hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
 1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
 remainder lanes of its sx_syn shared one read request, which Yosys merged
 into one read-enable flop per set with 1,248 loads. Each lane now has its
-own request register, and the sx_enc row of the earlier table (571,662
-cells, +532 ps as mapped and +427 ps after repair_design) was measured
-after that change. The repair run of sx_dat was stopped before it
-reported.
+own request register, which gave 571,662 cells, +532 ps as mapped and
++427 ps after repair_design before the RAM change. The repair run of sx_dat
+was stopped before it reported.
 
 Before the RAM change sx_syn had 373,282 cells (+915 ps as mapped) and
 sx_ilv 353,318 (+907 ps). The worst path that starts at a register file in
