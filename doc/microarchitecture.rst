@@ -159,6 +159,38 @@ bdc_out_cross          3×32   contribution to the crossing row of the other cod
 
 Slots 0 to cnt−1 are valid, in increasing column order.
 
+sx_bdc is a top without logic over two leaf modules, which divide the
+pipeline after stage 7. Both leaves include ``rtl/include/sx_bdc.vh``, which
+holds the widths they share and the GF(2^10) and logarithm arithmetic, and
+the generated tables of ``rtl/tables/sx_gf_tables.vh``. The leaves are
+listed below.
+
+==========  =======  =========================================================
+Leaf        Stages   Content
+==========  =======  =========================================================
+sx_bdc_loc  1 to 7   syndrome products, logarithms, locator case, normalized
+                     roots from the tables, error locators
+sx_bdc_pos  8 to 12  positions, residue check, column ranking, contribution
+                     words, output registers
+==========  =======  =========================================================
+
+The signals between the leaves are given in the following table. Each is
+driven by a register of sx_bdc_loc and registered again in sx_bdc_pos after
+at most one table look-up, so the split adds no cycle and SX_BDC_LAT stays
+12.
+
+=================  =====  ===================================================
+Signal             Width  Meaning
+=================  =====  ===================================================
+bdc_valid_s7       1      word present
+bdc_code_s7        1      0 horizontal, 1 slope
+bdc_tag_s7         TAG_W  passed through
+bdc_res_s7         2      residue bits of the input syndrome word
+bdc_x_s7           3×10   error locators of slots 0 to 2
+bdc_roots_s7       2      number of locators
+bdc_roots_ok_s7    1      every root of the locator polynomial was found
+=================  =====  ===================================================
+
 7 sx_itr
 ========
 

@@ -12,10 +12,10 @@ routing to a final timing run on extracted parasitics. A unit passes when
 every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
-The five units that exceed what this machine can route (sx_syn, sx_ilv,
-sx_itr, sx_dat and sx_enc) are laid out as their leaf modules instead. The
-whole design is timed separately by linking the synthesized unit netlists
-under sx_top (section 6).
+The six units that exceed what this machine can route (sx_syn, sx_ilv,
+sx_itr, sx_dat, sx_enc and sx_bdc) are laid out as their leaf modules
+instead. The whole design is timed separately by linking the synthesized
+unit netlists under sx_top (section 6).
 
 2 Flow
 ======
@@ -151,10 +151,9 @@ sx_ilv, whole       353,318     larger than what routes on this machine
 sx_itr, whole       312,054     larger than what routes on this machine
 sx_dat, whole       429,228     larger than what routes on this machine
 sx_enc, whole       570,264     larger than what routes on this machine
-sx_bdc              50,689      one module without leaves, and its only
-                                parameter (TAG_W) does not shrink the
-                                decoder. At about 18 GB for 60,000 cells
-                                it needs more than the 12 GB allowed.
+sx_bdc, whole       50,689      needs about 18 GB, more than the 12 GB
+                                allowed, so it is laid out as its leaves
+                                sx_bdc_loc and sx_bdc_pos
 sx_ilv_store        about 70k   about 35,000 flops, too large
 sx_syn_lane         5,185       run ended in detailed routing without a
                                 result (the process was killed)

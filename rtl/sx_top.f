@@ -19,6 +19,8 @@ rtl/sx_itr_adm.v
 rtl/sx_itr_xq.v
 rtl/sx_itr_scan.v
 rtl/sx_bdc.v
+rtl/sx_bdc_loc.v
+rtl/sx_bdc_pos.v
 rtl/sx_dat.v
 rtl/sx_dat_ptr.v
 rtl/sx_dat_dly.v

@@ -23,7 +23,7 @@ cd "${root}"
 # -----------------------------------------------------------------------------
 
 case "${unit}" in
-  bdc) pattern='rtl/sx_bdc.v' ;;
+  bdc) pattern='rtl/sx_bdc*.v rtl/include/sx_bdc.vh' ;;
   ilv) pattern='rtl/sx_ilv*.v' ;;
   syn) pattern='rtl/sx_syn*.v' ;;
   itr) pattern='rtl/sx_itr*.v' ;;

@@ -4,7 +4,8 @@
 
 BDC_BUILD      := build/bdc
 BDC_TB         := dv/model/sx_model_pkg.sv dv/units/bdc/sx_bdc_tb.sv
-BDC_RTL        ?= rtl/sx_bdc.v
+BDC_RTL        ?= rtl/sx_bdc.v rtl/sx_bdc_loc.v rtl/sx_bdc_pos.v
+BDC_INC        := rtl/include/sx_bdc.vh
 BDC_TAG_W      ?= 12
 BDC_SIM_SEED   ?= 1
 BDC_VLT_ROOT   := $(shell verilator --getenv VERILATOR_ROOT)
@@ -35,5 +36,5 @@ $(BDC_MODEL_LIB): $(BDC_MODEL_SRCS) $(BDC_MODEL_HDRS)
 	    -c dv/model/sx_model_code.c -o $(BDC_BUILD)/sx_model_code.o
 	$(AR) rcs $@ $(BDC_BUILD)/sx_model.o $(BDC_BUILD)/sx_model_code.o
 
-$(BDC_BIN): $(BDC_TB) $(BDC_RTL) $(BDC_MODEL_LIB)
+$(BDC_BIN): $(BDC_TB) $(BDC_RTL) $(BDC_INC) $(BDC_MODEL_LIB)
 	verilator $(BDC_VFLAGS) $(BDC_TB) $(BDC_RTL) $(abspath $(BDC_MODEL_LIB))

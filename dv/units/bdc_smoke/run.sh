@@ -26,6 +26,8 @@ verilator --binary --timing --assert -O2 --x-assign unique --x-initial unique \
   -I"${root}/rtl/include" -I"${tables}" \
   --top-module tb_sx_bdc_smoke --Mdir "${build}/obj" -o tb_sx_bdc_smoke \
   "${root}/rtl/sx_bdc.v" \
+  "${root}/rtl/sx_bdc_loc.v" \
+  "${root}/rtl/sx_bdc_pos.v" \
   "${root}/dv/checkers/sx_bdc_chk.sv" \
   "${here}/tb_sx_bdc_smoke.sv" \
   "${root}/dv/tb/sx_tb_exit.cpp"

@@ -6,6 +6,7 @@ ITR_BUILD := build/itr
 ITR_JOBS  ?= 8
 ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v rtl/sx_itr_xq.v \
              rtl/sx_itr_scan.v
+ITR_BDC   := rtl/sx_bdc.v rtl/sx_bdc_loc.v rtl/sx_bdc_pos.v
 
 .PHONY: test-itr test-itr-all build-itr lint-itr elab-itr sizing-itr
 
@@ -23,8 +24,8 @@ test-itr-all:
 lint-itr:
 	verilator --lint-only -Wall -Irtl/include -Irtl/tables --top-module sx_itr \
 	  dv/units/itr/itr_lint.vlt \
-	  $(ITR_RTL) rtl/sx_bdc.v
-	slang -Irtl/include -Irtl/tables --top sx_itr $(ITR_RTL) rtl/sx_bdc.v
+	  $(ITR_RTL) $(ITR_BDC)
+	slang -Irtl/include -Irtl/tables --top sx_itr $(ITR_RTL) $(ITR_BDC)
 
 # Every ITERATIONS x DEC_ENGINES pair in Verilator and Yosys
 elab-itr:

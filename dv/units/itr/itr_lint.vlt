@@ -4,7 +4,8 @@
 // =============================================================================
 
 // sx_bdc is linted by its own unit, only its ports matter here
-lint_off -file "*rtl/sx_bdc.v"
+lint_off -file "*rtl/sx_bdc*.v"
+lint_off -file "*rtl/include/sx_bdc.vh"
 
 // Include files and tables hold constants for every unit
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*"

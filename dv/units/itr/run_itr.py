@@ -35,9 +35,9 @@ def pair_dir(iterations, engines, rows):
 def build(iterations, engines, rows, build_root, jobs=8):
     out = os.path.join(build_root, pair_dir(iterations, engines, rows))
     os.makedirs(out, exist_ok=True)
-    bdc = os.path.join(ROOT, "rtl", "sx_bdc.v")
-    if not os.path.exists(bdc):
-        bdc = os.path.join(HERE, "sx_bdc_model.sv")
+    bdc = [os.path.join(ROOT, "rtl", f) for f in ("sx_bdc.v", "sx_bdc_loc.v", "sx_bdc_pos.v")]
+    if not os.path.exists(bdc[0]):
+        bdc = [os.path.join(HERE, "sx_bdc_model.sv")]
     rtl = [os.path.join(ROOT, "rtl", f) for f in
            ("sx_itr.v", "sx_itr_sched.v", "sx_itr_map.v", "sx_itr_adm.v", "sx_itr_xq.v",
             "sx_itr_scan.v")]
@@ -47,7 +47,7 @@ def build(iterations, engines, rows, build_root, jobs=8):
            f"-I{ROOT}/rtl/include", f"-I{ROOT}/rtl/tables",
            f"-GITERATIONS={iterations}", f"-GDEC_ENGINES={engines}", f"-GROWS={rows}",
            "--top-module", "tb_sx_itr", "--Mdir", os.path.join(out, "obj"),
-           "-o", "sim", *rtl, bdc,
+           "-o", "sim", *rtl, *bdc,
            os.path.join(ROOT, "dv", "checkers", "sx_itr_chk.sv"),
            os.path.join(ROOT, "dv", "checkers", "sx_itr_deadline_chk.sv"),
            os.path.join(HERE, "tb_sx_itr.sv")]

@@ -70,7 +70,7 @@ cycles. The legal pairs, measured by `make params`, are listed below.
 
 | folder | content |
 |---|---|
-| `rtl/` | RTL, `sx_top.f` file list, `include/` constants, `tables/` generated tables |
+| `rtl/` | RTL, `sx_top.f` file list, `include/` constants and shared functions, `tables/` generated tables |
 | `dv/model/` | C reference model over DPI-C |
 | `dv/tb/` | top-level and receive-core testbenches |
 | `dv/units/` | unit testbenches |
