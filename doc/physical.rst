@@ -37,6 +37,9 @@ Setting                   Value
 Platform                  asap7, RVT cells
 Front end                 SYNTH_HDL_FRONTEND = slang, SYNTH_ARGS = -noabc
 Adder map                 none (empty ADDER_MAP_FILE)
+Read-only memories        SYNTH_MEMORY_MAX_BITS = 32,768 in the sx_bdc
+                          leaves (ROM_BITS), whose GF tables Yosys infers
+                          as read-only memories and maps to logic
 Corners                   CORNER = WC for synthesis, CORNERS = WC BC
 WC libraries              SS NLDM cells and the macro libraries
 BC libraries              FF NLDM cells and the macro libraries

@@ -28,6 +28,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# Yosys infers the GF tables of the decoder as read-only memories and maps
+# them to logic. A unit that holds them sets its own limit with ROM_BITS.
+ifneq ($($(PNR_UNIT)_ROM_BITS),)
+  export SYNTH_MEMORY_MAX_BITS = $($(PNR_UNIT)_ROM_BITS)
+endif
+
 # -----------------------------------------------------------------------------
 # Platform macros
 # -----------------------------------------------------------------------------

@@ -2,7 +2,8 @@
 # units.mk : layout units, file lists and floorplan settings
 # =============================================================================
 # Each unit names its top module, its files below rtl/, its top parameters
-# and its core utilization in percent.
+# and its core utilization in percent. ROM_BITS raises the synthesis limit
+# on inferred read-only memories.
 
 # -----------------------------------------------------------------------------
 # Whole units
@@ -42,13 +43,15 @@ sx_itr_sched_TOP   := sx_itr_sched
 sx_itr_sched_FILES := sx_itr_sched.v
 sx_itr_sched_UTIL  := 40
 
-sx_bdc_loc_TOP    := sx_bdc_loc
-sx_bdc_loc_FILES  := sx_bdc_loc.v
-sx_bdc_loc_UTIL   := 35
+sx_bdc_loc_TOP      := sx_bdc_loc
+sx_bdc_loc_FILES    := sx_bdc_loc.v
+sx_bdc_loc_UTIL     := 35
+sx_bdc_loc_ROM_BITS := 32768
 
-sx_bdc_pos_TOP    := sx_bdc_pos
-sx_bdc_pos_FILES  := sx_bdc_pos.v
-sx_bdc_pos_UTIL   := 35
+sx_bdc_pos_TOP      := sx_bdc_pos
+sx_bdc_pos_FILES    := sx_bdc_pos.v
+sx_bdc_pos_UTIL     := 35
+sx_bdc_pos_ROM_BITS := 32768
 
 sx_dat_ptr_TOP    := sx_dat_ptr
 sx_dat_ptr_FILES  := sx_dat_ptr.v
