@@ -12,12 +12,12 @@ routing to a final timing run on extracted parasitics. A unit passes when
 every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
-The five units that exceed what this machine can route (sx_syn, sx_ilv,
-sx_itr, sx_dat and sx_enc) are laid out as their leaf modules instead.
-sx_syn and sx_ilv were counted among them while their 32-word RAMs were
-flops, and no whole layout of either has been tried since they moved to
-register files. The whole design is timed separately by linking the
-synthesized unit netlists under sx_top (section 6).
+The units that exceed what this machine can route (sx_itr, sx_dat,
+sx_enc and sx_bdc) are laid out as their leaf modules instead. sx_syn and
+sx_ilv were counted among them while their 32-word RAMs were flops, and no
+whole layout of either has been tried since they moved to register files.
+The whole design is timed separately by linking the synthesized unit
+netlists under sx_top (section 6).
 
 2 Flow
 ======
@@ -39,6 +39,9 @@ Setting                   Value
 Platform                  asap7, RVT cells
 Front end                 SYNTH_HDL_FRONTEND = slang, SYNTH_ARGS = -noabc
 Adder map                 none (empty ADDER_MAP_FILE)
+Read-only memories        SYNTH_MEMORY_MAX_BITS = 32,768 in the sx_bdc
+                          leaves (ROM_BITS), whose GF tables Yosys infers
+                          as read-only memories and maps to logic
 Corners                   CORNER = WC for synthesis, CORNERS = WC BC
 WC libraries              SS NLDM cells and the macro libraries
 BC libraries              FF NLDM cells and the macro libraries
@@ -155,10 +158,9 @@ sx_ilv, whole       32,719      not run since its RAMs were placed in
 sx_itr, whole       312,054     larger than what routes on this machine
 sx_dat, whole       429,228     larger than what routes on this machine
 sx_enc, whole       88,372      larger than what routes on this machine
-sx_bdc              50,689      one module without leaves, and its only
-                                parameter (TAG_W) does not shrink the
-                                decoder. At about 18 GB for 60,000 cells
-                                it needs more than the 12 GB allowed.
+sx_bdc, whole       50,689      needs about 18 GB, more than the 12 GB
+                                allowed, so it is laid out as its leaves
+                                sx_bdc_loc and sx_bdc_pos
 sx_ilv_store        2,048       not run since its 32 RAMs were placed in
                                 fakeregfile_32x46 macros (it had about
                                 35,000 flops before)
