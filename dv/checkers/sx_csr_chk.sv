@@ -2,22 +2,24 @@
 // sx_csr_chk.sv : APB protocol and register invariants
 // =============================================================================
 
-module sx_csr_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [11:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [31:0] prdata,
-    input logic        pready,
-    input logic        pslverr,
-    input logic        csr_tx_fec_en,
-    input logic        csr_rx_bypass,
-    input logic [15:0] csr_lof_frames,
-    input logic [ 8:0] csr_alarm_set,
-    input logic [ 8:0] csr_alarm_q
+module sx_csr_chk #(
+    parameter ALARM_W = 10
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               psel,
+    input logic               penable,
+    input logic               pwrite,
+    input logic [       11:0] paddr,
+    input logic [       31:0] pwdata,
+    input logic [       31:0] prdata,
+    input logic               pready,
+    input logic               pslverr,
+    input logic               csr_tx_fec_en,
+    input logic               csr_rx_bypass,
+    input logic [       15:0] csr_lof_frames,
+    input logic [ALARM_W-1:0] csr_alarm_set,
+    input logic [ALARM_W-1:0] csr_alarm_q
 );
 
   // ---------------------------------------------------------------------------
@@ -60,9 +62,11 @@ module sx_csr_chk (
       csr_lof_frames == 16'd0));
 
   a_alarm_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       csr_alarm_set
-  ) != 9'd0 |-> ((csr_alarm_q & $past(
+  ) != '0 |-> ((csr_alarm_q & $past(
       csr_alarm_set
   )) == $past(
       csr_alarm_set
