@@ -50,6 +50,8 @@ def build(iterations, engines, rows, build_root, jobs=8):
            "-o", "sim", *rtl, bdc,
            os.path.join(ROOT, "dv", "checkers", "sx_itr_chk.sv"),
            os.path.join(ROOT, "dv", "checkers", "sx_itr_deadline_chk.sv"),
+           os.path.join(ROOT, "dv", "checkers", "sx_itr_adm_chk.sv"),
+           os.path.join(ROOT, "dv", "checkers", "sx_itr_xq_order_chk.sv"),
            os.path.join(HERE, "tb_sx_itr.sv")]
     os.makedirs(os.path.join(out, "obj"), exist_ok=True)
     res = subprocess.run(cmd, capture_output=True, text=True)

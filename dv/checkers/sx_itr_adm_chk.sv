@@ -1,0 +1,194 @@
+// =============================================================================
+// sx_itr_adm_chk.sv : admission rank, room and deadline per lane
+// =============================================================================
+
+module sx_itr_adm_chk #(
+    parameter LANES = 12,
+    parameter PAY_W = 61
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [      LANES-1:0] adm_in_valid,
+    input logic [    LANES*4-1:0] adm_in_bank,
+    input logic [    LANES*5-1:0] adm_in_queue,
+    input logic [LANES*PAY_W-1:0] adm_in_pay,
+    input logic [            8:0] adm_left,
+    input logic [       16*5-1:0] xq_count,
+    input logic [       32*4-1:0] dat_fq_level,
+    input logic [      LANES-1:0] adm_out_valid,
+    input logic [    LANES*4-1:0] adm_out_bank,
+    input logic [    LANES*5-1:0] adm_out_rank,
+    input logic [LANES*PAY_W-1:0] adm_out_pay,
+    input logic [            4:0] adm_drop_cnt
+);
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  // verilog_format: off
+  localparam int RANK_W   = 5;
+  // A cross update is readable six cycles plus its place after admission:
+  // push, pop register, read-modify-write and the read-back of sx_syn. A
+  // flip is pushed one cycle after admission and lands by n + 4 + 2(L + k).
+  localparam int XQ_APPLY = 6;
+  localparam int FQ_LAND  = SX_FLIP_LAT + 1;
+  // verilog_format: on
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Inputs as the admission stage saw them
+  // ===========================================================================
+
+  // Requests two cycles before the decision, occupancies and time left one
+  logic [      LANES-1:0] valid_rank_q;
+  logic [    LANES*4-1:0] bank_rank_q;
+  logic [    LANES*5-1:0] queue_rank_q;
+  logic [LANES*PAY_W-1:0] pay_rank_q;
+  logic [      LANES-1:0] valid_seen_q;
+  logic [    LANES*4-1:0] bank_seen_q;
+  logic [    LANES*5-1:0] queue_seen_q;
+  logic [LANES*PAY_W-1:0] pay_seen_q;
+  logic [            8:0] left_seen_q;
+  logic [       16*5-1:0] count_seen_q;
+  logic [       32*4-1:0] level_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_rank_q <= '0;
+      valid_seen_q <= '0;
+    end else begin
+      valid_rank_q <= adm_in_valid;
+      valid_seen_q <= valid_rank_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_rank_q  <= adm_in_bank;
+    queue_rank_q <= adm_in_queue;
+    pay_rank_q   <= adm_in_pay;
+    bank_seen_q  <= bank_rank_q;
+    queue_seen_q <= queue_rank_q;
+    pay_seen_q   <= pay_rank_q;
+    left_seen_q  <= adm_left;
+    count_seen_q <= xq_count;
+    level_seen_q <= dat_fq_level;
+  end
+
+  // ===========================================================================
+  // Reference ranks and occupancies
+  // ===========================================================================
+
+  // Integer sums, so no field width of the unit can wrap them
+  int bank_rank     [LANES];
+  int queue_rank    [LANES];
+  int bank_admitted [LANES];
+  int queue_admitted[LANES];
+  int count         [LANES];
+  int level         [LANES];
+  int refused;
+
+  always_comb begin
+    refused = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      bank_rank[lane]      = 0;
+      queue_rank[lane]     = 0;
+      bank_admitted[lane]  = 0;
+      queue_admitted[lane] = 0;
+      for (int other = 0; other < lane; other++) begin
+        if (valid_seen_q[other] && bank_seen_q[4*other+:4] == bank_seen_q[4*lane+:4])
+          bank_rank[lane]++;
+        if (valid_seen_q[other] && queue_seen_q[5*other+:5] == queue_seen_q[5*lane+:5])
+          queue_rank[lane]++;
+        if (adm_out_valid[other] && adm_out_bank[4*other+:4] == adm_out_bank[4*lane+:4])
+          bank_admitted[lane]++;
+        if (adm_out_valid[other] && queue_seen_q[5*other+:5] == queue_seen_q[5*lane+:5])
+          queue_admitted[lane]++;
+      end
+      count[lane] = int'(count_seen_q[5*bank_seen_q[4*lane+:4]+:5]);
+      level[lane] = int'(level_seen_q[4*queue_seen_q[5*lane+:5]+:4]);
+      if (valid_seen_q[lane] && !adm_out_valid[lane]) refused++;
+    end
+  end
+
+  // ===========================================================================
+  // Per-lane properties
+  // ===========================================================================
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+
+    a_adm_requested :
+    assert property (adm_out_valid[lane] |-> valid_seen_q[lane])
+    else $error("adm lane %0d: admitted without a request", lane);
+
+    a_adm_pass :
+    assert property (adm_out_valid[lane] |->
+                     adm_out_bank[4*lane+:4] == bank_seen_q[4*lane+:4] &&
+                     adm_out_pay[PAY_W*lane+:PAY_W] == pay_seen_q[PAY_W*lane+:PAY_W])
+    else $error("adm lane %0d: bank or payload changed", lane);
+
+    a_adm_rank :
+    assert property (adm_out_valid[lane] |->
+                     int'(adm_out_rank[RANK_W*lane+:RANK_W]) == bank_rank[lane])
+    else
+      $error(
+          "adm lane %0d: rank %0d, %0d earlier lanes of its bank",
+          lane,
+          adm_out_rank[RANK_W*lane+:RANK_W],
+          bank_rank[lane]
+      );
+
+    a_adm_limits :
+    assert property (adm_out_valid[lane] |->
+                     bank_rank[lane] < SX_XQ_PUSH_MAX &&
+                     bank_admitted[lane] < SX_XQ_PUSH_MAX &&
+                     queue_admitted[lane] < SX_FQ_PUSH_MAX)
+    else $error("adm lane %0d: push limit exceeded", lane);
+
+    a_adm_room :
+    assert property (adm_out_valid[lane] |->
+                     count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] < SX_XQ_DEPTH &&
+                     level[lane] + SX_FQ_PUSH_MAX + queue_admitted[lane] < SX_FQ_DEPTH)
+    else $error("adm lane %0d: no room, count %0d level %0d", lane, count[lane], level[lane]);
+
+    a_adm_deadline :
+    assert property (adm_out_valid[lane] |->
+                     count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] + XQ_APPLY <=
+                     int'(left_seen_q) &&
+                     FQ_LAND + SX_FLIP_CYCLES *
+                     (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]) < int'(left_seen_q))
+    else $error("adm lane %0d: admitted with %0d cycles left", lane, left_seen_q);
+
+  end
+
+  // ===========================================================================
+  // Refusal count
+  // ===========================================================================
+
+  a_adm_drop_count :
+  assert property (1'b1 |=> int'(adm_drop_cnt) == $past(refused))
+  else $error("adm: drop count %0d, %0d refused", adm_drop_cnt, $past(refused));
+
+endmodule
+
+bind sx_itr_adm sx_itr_adm_chk #(
+    .LANES(LANES),
+    .PAY_W(PAY_W)
+) u_sx_itr_adm_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .adm_in_valid (adm_in_valid),
+    .adm_in_bank  (adm_in_bank),
+    .adm_in_queue (adm_in_queue),
+    .adm_in_pay   (adm_in_pay),
+    .adm_left     (adm_left),
+    .xq_count     (xq_count),
+    .dat_fq_level (dat_fq_level),
+    .adm_out_valid(adm_out_valid),
+    .adm_out_bank (adm_out_bank),
+    .adm_out_rank (adm_out_rank),
+    .adm_out_pay  (adm_out_pay),
+    .adm_drop_cnt (adm_drop_cnt)
+);
