@@ -9,7 +9,8 @@ DAT_INCLUDES := -I$(DAT_ROOT)/rtl/include -I$(DAT_ROOT)/rtl/tables
 DAT_MODELS   := $(sort $(wildcard $(DAT_ROOT)/dv/ram_models/*.v))
 DAT_RAMS     := $(DAT_ROOT)/rtl/sx_ram_sp.v $(DAT_ROOT)/rtl/sx_ram_2p.v
 DAT_RTL      := $(sort $(wildcard $(DAT_ROOT)/rtl/sx_dat*.v)) $(DAT_RAMS)
-DAT_CHECKERS := $(DAT_ROOT)/dv/checkers/sx_dat_chk.sv
+DAT_CHECKERS := $(DAT_ROOT)/dv/checkers/sx_dat_chk.sv $(DAT_ROOT)/dv/checkers/sx_dat_dly_chk.sv \
+                $(DAT_ROOT)/dv/checkers/sx_dat_fq_order_chk.sv
 DAT_VFLAGS   := --binary --timing --assert -O2 --x-initial unique \
                 --output-split 3000 --output-split-cfuncs 300 -j $(DAT_JOBS) \
                 -Wno-fatal -Wno-lint -Wno-style $(DAT_INCLUDES)
@@ -34,6 +35,7 @@ dat_lint:
 dat_ram_bin:
 	mkdir -p $(DAT_BUILD)/ram
 	verilator $(DAT_VFLAGS) $(DAT_RAM_XFLAGS) --top-module tb_ram --Mdir $(DAT_BUILD)/ram \
+	  $(DAT_ROOT)/dv/checkers/sx_dat_chk.sv $(DAT_ROOT)/dv/checkers/sx_dat_dly_chk.sv \
 	  $(DAT_ROOT)/dv/units/dat/tb_ram.sv $(DAT_ROOT)/rtl/sx_dat_dly.v $(DAT_RAMS) $(DAT_MODELS)
 
 dat_ram: dat_ram_bin

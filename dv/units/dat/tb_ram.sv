@@ -423,6 +423,10 @@ module tb_ram;
         $display("FAIL %s (%0d reads checked, %0d errors)", names[i], checks[i], errors[i]);
       end
     end
+    if (sx_dat_chk_pkg::failures != 0) begin
+      failed++;
+      $display("FAIL bound assertions (%0d failures)", sx_dat_chk_pkg::failures);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "RAM wrapper tests failed");
     $finish;

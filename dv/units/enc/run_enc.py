@@ -48,6 +48,8 @@ SOURCES = [
     "dv/ram_models/fakeregfile_128x64.v",
     "dv/checkers/sx_enc_chk.sv",
     "dv/checkers/sx_enc_late_chk.sv",
+    "dv/checkers/sx_dat_chk.sv",
+    "dv/checkers/sx_dat_dly_chk.sv",
     "dv/units/enc/tb_sx_enc.sv",
 ]
 
