@@ -11,7 +11,8 @@ JOBS      ?= $(or $(ILVSYN_JOBS),4)
 RTL_FILES := $(ROOT)/rtl/sx_ilv.v $(ROOT)/rtl/sx_ilv_wr.v $(ROOT)/rtl/sx_ilv_rd.v \
              $(ROOT)/rtl/sx_ilv_store.v $(ROOT)/rtl/sx_syn.v $(ROOT)/rtl/sx_syn_lane.v \
              $(ROOT)/rtl/sx_ram_2p.v
-CHK_FILES := $(ROOT)/dv/checkers/sx_ilv_chk.sv $(ROOT)/dv/checkers/sx_syn_chk.sv
+CHK_FILES := $(ROOT)/dv/checkers/sx_ilv_chk.sv $(ROOT)/dv/checkers/sx_syn_chk.sv \
+             $(ROOT)/dv/checkers/sx_syn_rmw_chk.sv
 TB_FILE   := $(ROOT)/dv/units/ilvsyn/sx_ilvsyn_tb.sv
 INCLUDES  := -I$(ROOT)/rtl/include -I$(ROOT)/rtl/tables
 VFLAGS    := --binary --timing --assert -O2 --x-assign unique --x-initial unique --unroll-count 4 \
