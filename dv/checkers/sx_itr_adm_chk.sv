@@ -121,20 +121,20 @@ module sx_itr_adm_chk #(
 
     a_adm_requested :
     assert property (adm_out_valid[lane] |-> valid_seen_q[lane])
-    else $error("adm lane %0d: admitted without a request", lane);
+    else $error("a_adm_requested: lane %0d admitted without a request", lane);
 
     a_adm_pass :
     assert property (adm_out_valid[lane] |->
                      adm_out_bank[4*lane+:4] == bank_seen_q[4*lane+:4] &&
                      adm_out_pay[PAY_W*lane+:PAY_W] == pay_seen_q[PAY_W*lane+:PAY_W])
-    else $error("adm lane %0d: bank or payload changed", lane);
+    else $error("a_adm_pass: lane %0d bank or payload changed", lane);
 
     a_adm_rank :
     assert property (adm_out_valid[lane] |->
                      int'(adm_out_rank[RANK_W*lane+:RANK_W]) == bank_rank[lane])
     else
       $error(
-          "adm lane %0d: rank %0d, %0d earlier lanes of its bank",
+          "a_adm_rank: lane %0d rank %0d, %0d earlier lanes of its bank",
           lane,
           adm_out_rank[RANK_W*lane+:RANK_W],
           bank_rank[lane]
@@ -145,13 +145,16 @@ module sx_itr_adm_chk #(
                      bank_rank[lane] < SX_XQ_PUSH_MAX &&
                      bank_admitted[lane] < SX_XQ_PUSH_MAX &&
                      queue_admitted[lane] < SX_FQ_PUSH_MAX)
-    else $error("adm lane %0d: push limit exceeded", lane);
+    else $error("a_adm_limits: lane %0d over a push limit", lane);
 
     a_adm_room :
     assert property (adm_out_valid[lane] |->
                      count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] < SX_XQ_DEPTH &&
                      level[lane] + SX_FQ_PUSH_MAX + queue_admitted[lane] < SX_FQ_DEPTH)
-    else $error("adm lane %0d: no room, count %0d level %0d", lane, count[lane], level[lane]);
+    else
+      $error(
+          "a_adm_room: lane %0d without room, count %0d level %0d", lane, count[lane], level[lane]
+      );
 
     a_adm_deadline :
     assert property (adm_out_valid[lane] |->
@@ -159,7 +162,7 @@ module sx_itr_adm_chk #(
                      int'(left_seen_q) &&
                      FQ_LAND + SX_FLIP_CYCLES *
                      (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]) < int'(left_seen_q))
-    else $error("adm lane %0d: admitted with %0d cycles left", lane, left_seen_q);
+    else $error("a_adm_deadline: lane %0d admitted with %0d cycles left", lane, left_seen_q);
 
   end
 
@@ -169,7 +172,7 @@ module sx_itr_adm_chk #(
 
   a_adm_drop_count :
   assert property (1'b1 |=> int'(adm_drop_cnt) == $past(refused))
-  else $error("adm: drop count %0d, %0d refused", adm_drop_cnt, $past(refused));
+  else $error("a_adm_drop_count: drop count %0d, %0d refused", adm_drop_cnt, $past(refused));
 
 endmodule
 

@@ -50,7 +50,7 @@ module sx_itr_xq_order_chk #(
 
   a_xq_push_ranks :
   assert property (ranks_legal)
-  else $error("xq: push ranks out of order or above PUSH_MAX");
+  else $error("a_xq_push_ranks: ranks out of order or above PUSH_MAX");
 
   // ===========================================================================
   // Slot scoreboard
@@ -94,19 +94,20 @@ module sx_itr_xq_order_chk #(
   // The count is exactly the slots pushed and not yet popped
   a_xq_count_model :
   assert property (int'(xq_count) == model_size_q)
-  else $error("xq: count %0d, %0d slots pushed and not popped", xq_count, model_size_q);
+  else
+    $error("a_xq_count_model: count %0d, %0d slots pushed and not popped", xq_count, model_size_q);
 
   // The head entry leaves at its turn with its own data
   a_xq_pop_turn :
   assert property (xq_count != 0 && model_head_q.valid |=> xq_pop_valid && xq_pop_data == $past(
       model_head_q.data
   ))
-  else $error("xq: entry %0h not popped at its turn", $past(model_head_q.data));
+  else $error("a_xq_pop_turn: entry %0h not popped at its turn", $past(model_head_q.data));
 
   // Nothing else leaves, so no entry leaves twice
   a_xq_pop_only_turn :
   assert property (!(xq_count != 0 && model_head_q.valid) |=> !xq_pop_valid)
-  else $error("xq: pop of %0h with no entry at its turn", xq_pop_data);
+  else $error("a_xq_pop_only_turn: pop of %0h with no entry at its turn", xq_pop_data);
 
 endmodule
 

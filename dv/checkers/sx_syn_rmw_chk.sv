@@ -159,7 +159,7 @@ module sx_syn_rmw_chk (
                      syn_rd_data[SYN_W*lane+:SYN_W] == expect_read.word)
     else
       $error(
-          "syn lane %0d set %0d word %0d: read %08h, expected %08h",
+          "a_syn_read_value: lane %0d set %0d word %0d read %08h, expected %08h",
           lane,
           expect_read.set,
           expect_read.addr,

@@ -4,6 +4,7 @@
 
 ITR_BUILD := build/itr
 ITR_JOBS  ?= 8
+ITR_PAIRS ?= 4,4;6,8
 ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v rtl/sx_itr_xq.v \
              rtl/sx_itr_scan.v
 
@@ -11,7 +12,7 @@ ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v r
 
 # Pairs 4x4 and 6x8, about two minutes on 8 cores
 test-itr:
-	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS)
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "$(ITR_PAIRS)"
 
 build-itr:
 	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --build-only

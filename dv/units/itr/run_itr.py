@@ -357,8 +357,11 @@ def run_pair(pair, names, build_root, jobs=8, build_only=False):
         case_dir = os.path.join(build_root, pair_dir(iterations, engines, rows), name)
         sfs, end = scenario(name, iterations, engines, rows)
         write_case(case_dir, sfs, end)
-        res = subprocess.run([sim, f"+case={case_dir}"], capture_output=True, text=True,
-                             timeout=300)
+        sim_args = os.environ.get("ITR_SIM_ARGS", "").split()
+        res = subprocess.run([sim, f"+case={case_dir}", *sim_args], capture_output=True,
+                             text=True, timeout=300)
+        with open(os.path.join(case_dir, "sim.log"), "w") as log:
+            log.write(res.stdout + res.stderr)
         ok = res.returncode == 0 and os.path.exists(os.path.join(case_dir, "out.txt"))
         tally.check(f"{tag} run", ok, res.stdout[-2000:] + res.stderr[-2000:])
         if ok:
