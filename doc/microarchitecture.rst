@@ -55,6 +55,12 @@ overlap. aln_rx_sf_end is asserted with the first valid word after the
 may coincide with the aln_rx_sfs of the next superframe. The aligner never
 asserts aln_rx_sfs while a superframe is in progress.
 
+The offset in force is held in eleven copies. One serves the frame search,
+the tail of the FAS error count and the realign shifter, six select the
+counts of the six FAS bytes, and four select the two halves of the MFAS byte
+from the current and the previous word. A single offset register drove 182
+select inputs and missed the clock by 272 ps as mapped.
+
 4 sx_ilv
 ========
 

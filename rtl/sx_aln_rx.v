@@ -41,6 +41,9 @@ module sx_aln_rx (
   localparam FAS_A_BYTES = 3;
   localparam MFAS_W = 8;
   localparam MFAS_BYTE = 6;
+  localparam [OFFSET_W-1:0] MFAS_SKIP = MFAS_BYTE;
+  localparam MFAS_PARTS = 2;
+  localparam MFAS_PART_W = MFAS_W / MFAS_PARTS;
   localparam ERR_W = 6;
   localparam BYTE_ERR_W = 4;
   localparam TAIL_BYTES = FAS_BYTES - 1;
@@ -62,6 +65,17 @@ module sx_aln_rx (
     input [OFFSET_W-1:0] index;
     begin
       word_byte = word[SX_WORD_BITS-1-BYTE_W*index-:BYTE_W];
+    end
+  endfunction
+
+  function [MFAS_PART_W-1:0] word_byte_part;
+    input [SX_WORD_BITS-1:0] word;
+    input [OFFSET_W-1:0] index;
+    input integer part;
+    reg [BYTE_W-1:0] whole;
+    begin
+      whole = word_byte(word, index);
+      word_byte_part = whole[MFAS_PART_W*part+:MFAS_PART_W];
     end
   endfunction
 
@@ -159,6 +173,9 @@ module sx_aln_rx (
   // ---------------------------------------------------------------------------
 
   reg  [             OFFSET_W-1:0] aln_offset_q;
+  reg  [   FAS_BYTES*OFFSET_W-1:0] aln_offset_head_q;
+  reg  [  MFAS_PARTS*OFFSET_W-1:0] aln_offset_word_q;
+  reg  [  MFAS_PARTS*OFFSET_W-1:0] aln_offset_prev_q;
 
   wire [WORD_BYTES*BYTE_ERR_W-1:0] aln_count_a_s1;
   wire [WORD_BYTES*BYTE_ERR_W-1:0] aln_count_b_s1;
@@ -182,7 +199,7 @@ module sx_aln_rx (
   // head, FAS bytes below the end of this word
   generate
     for (j = 0; j < FAS_BYTES; j = j + 1) begin : g_head_err
-      wire [OFFSET_W:0] index = {1'b0, aln_offset_q} + j[OFFSET_W:0];
+      wire [OFFSET_W:0] index = {1'b0, aln_offset_head_q[OFFSET_W*j+:OFFSET_W]} + j[OFFSET_W:0];
       wire [BYTE_ERR_W-1:0] count = (j < FAS_A_BYTES) ?
           aln_count_a_s1[BYTE_ERR_W*index[OFFSET_W-1:0]+:BYTE_ERR_W] :
           aln_count_b_s1[BYTE_ERR_W*index[OFFSET_W-1:0]+:BYTE_ERR_W];
@@ -375,6 +392,22 @@ module sx_aln_rx (
     end
   end
 
+  // The byte selects of the head count and of the MFAS byte take their own
+  // copies of the offset. A single register drove close to 200 select inputs
+  // and spent most of the cycle on its own output.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aln_offset_head_q <= {(FAS_BYTES * OFFSET_W) {1'b0}};
+      aln_offset_word_q <= {(MFAS_PARTS * OFFSET_W) {1'b0}};
+      aln_offset_prev_q <= {(MFAS_PARTS * OFFSET_W) {1'b0}};
+    end else if (aln_valid_q1) begin
+      aln_offset_head_q <= {FAS_BYTES{aln_offset_s1}};
+      aln_offset_word_q <= {MFAS_PARTS{aln_offset_s1}};
+      aln_offset_prev_q <= {MFAS_PARTS{aln_offset_s1}};
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Loss of frame
   // ---------------------------------------------------------------------------
@@ -452,11 +485,23 @@ module sx_aln_rx (
   // only stores its MFAS byte, taken from the realigned word. Lock decisions
   // stay off the acquire path.
   assign aln_mfas_index_s1 = {1'b0, aln_offset_q} + MFAS_BYTE;
-  assign aln_mfas_in_force_s1 = aln_mfas_index_s1[OFFSET_W] ? word_byte(
-      aln_word_q1, aln_mfas_index_s1[OFFSET_W-1:0]
-  ) : word_byte(
-      aln_prev_q1, aln_mfas_index_s1[OFFSET_W-1:0]
-  );
+
+  // MFAS byte in force, each half selected by its own offset copies
+  genvar p;
+  generate
+    for (p = 0; p < MFAS_PARTS; p = p + 1) begin : g_mfas_part
+      wire [OFFSET_W-1:0] word_index = aln_offset_word_q[OFFSET_W*p+:OFFSET_W] + MFAS_SKIP;
+      wire [OFFSET_W-1:0] prev_index = aln_offset_prev_q[OFFSET_W*p+:OFFSET_W] + MFAS_SKIP;
+
+      assign aln_mfas_in_force_s1[MFAS_PART_W*p+:MFAS_PART_W] = aln_mfas_index_s1[OFFSET_W] ?
+          word_byte_part(
+          aln_word_q1, word_index, p
+      ) : word_byte_part(
+          aln_prev_q1, prev_index, p
+      );
+    end
+  endgenerate
+
   assign aln_mfas_acquire_s1 = aln_data_s1[SX_WORD_BITS-1-BYTE_W*MFAS_BYTE-:BYTE_W];
 
   // flywheel

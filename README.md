@@ -193,7 +193,7 @@ change.
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
 | sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
 | sx_enc | 571,662 | +532 | +427 | `make synth` (`syn/synth.sh sx_enc`) |
-| sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
+| sx_aln_rx | 10,671 | +303 | +639 | `make synth` |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
 | sx_csr | 3,080 | +612 | +612 | `make synth` |
 | sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
