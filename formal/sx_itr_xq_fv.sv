@@ -278,6 +278,18 @@ module sx_itr_xq_fv #(
     end
   end
 
+  // Every entry holds its own copy of the write pointer
+  genvar copy;
+  generate
+    for (copy = 0; copy < DEPTH; copy = copy + 1) begin : g_copy
+      always @* begin
+        if (rst_n) begin
+          a_ptr_copy : assert (u_dut.g_entry[copy].wr_ptr_copy_q == u_dut.wr_ptr_q);
+        end
+      end
+    end
+  endgenerate
+
   // Reachability of the tracked pops behind a full queue
   always @* begin
     if (rst_n) begin

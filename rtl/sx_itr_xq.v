@@ -109,11 +109,24 @@ module sx_itr_xq #(
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+      reg  [PTR_W-1:0] wr_ptr_copy_q;
       wire [SUM_W-1:0] offset_sum;
       wire [PTR_W-1:0] offset;
       wire             write;
 
-      assign offset_sum = e + DEPTH - {{(SUM_W - PTR_W) {1'b0}}, wr_ptr_q};
+      // Every entry decodes its slot from its own copy of the write pointer.
+      // The shared pointer drove close to 400 inputs and missed the clock by
+      // about 1 ns as mapped.
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_ptr_copy_q <= {PTR_W{1'b0}};
+        end else begin
+          wr_ptr_copy_q <= wr_ptr_next;
+        end
+      end
+
+      assign offset_sum = e + DEPTH - {{(SUM_W - PTR_W) {1'b0}}, wr_ptr_copy_q};
       assign offset     = (offset_sum >= DEPTH) ? offset_sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] :
           offset_sum[PTR_W-1:0];
       assign write      = ({{(SUM_W - PTR_W) {1'b0}}, offset} < {1'b0, slot_used}) &&
