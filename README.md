@@ -197,7 +197,7 @@ moves, and the other units are unchanged since.
 | sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
 | sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
 | sx_enc, 15,066 flops and 162 macros | 88,372 | +748 | not run | `make synth` (`syn/synth.sh sx_enc`) |
-| sx_aln_rx | 9,780 | −272 | +560 | `make synth` |
+| sx_aln_rx | 10,671 | +303 | +639 | `make synth` |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
 | sx_csr | 3,080 | +612 | +612 | `make synth` |
 | sx_top, linked from the unit netlists (stale, see below) | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
