@@ -21,6 +21,7 @@ DAT_ROOT := $(CURDIR)
 include dv/units/dat/dat.mk
 include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
+include dv/gate/gate.mk
 
 UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
               test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk

@@ -8,22 +8,11 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=$root/build/syn
 mkdir -p "$out"
 
-# Unit file lists
-declare -A lists=(
-  [sx_bdc]="rtl/sx_bdc.v"
-  [sx_ilv]="rtl/sx_ilv.v rtl/sx_ilv_wr.v rtl/sx_ilv_rd.v rtl/sx_ilv_store.v rtl/sx_ram_2p.v"
-  [sx_syn]="rtl/sx_syn.v rtl/sx_syn_lane.v rtl/sx_ram_2p.v"
-  [sx_itr]="$(ls "$root"/rtl/sx_itr*.v | sed "s|$root/||" | tr '\n' ' ') rtl/sx_bdc.v"
-  [sx_dat]="$(ls "$root"/rtl/sx_dat*.v | sed "s|$root/||" | tr '\n' ' ') rtl/sx_ram_sp.v rtl/sx_ram_2p.v"
-  [sx_enc]="$(ls "$root"/rtl/sx_enc*.v "$root"/rtl/sx_ilv*.v "$root"/rtl/sx_syn*.v | sed "s|$root/||" | tr '\n' ' ') rtl/sx_dat_dly.v rtl/sx_ram_sp.v rtl/sx_ram_2p.v"
-  [sx_aln_rx]="rtl/sx_aln_rx.v rtl/sx_ram_2p.v"
-  [sx_aln_tx]="rtl/sx_aln_tx.v"
-  [sx_csr]="rtl/sx_csr.v rtl/sx_csr_cnt.v"
-)
+source "$root/syn/units.sh"
 
 jobs=${SYNTH_JOBS:-4}
-for unit in "${!lists[@]}"; do
-  echo "${lists[$unit]}" | tr ' ' '\n' | grep -v '^$' > "$out/$unit.f"
+for unit in "${!sx_unit_files[@]}"; do
+  echo "${sx_unit_files[$unit]}" | tr ' ' '\n' | grep -v '^$' > "$out/$unit.f"
   echo "$unit"
 done | xargs -P "$jobs" -I{} bash -c "(SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} && bash $root/syn/repair.sh {}) > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
 
@@ -38,7 +27,7 @@ if [ "${SYNTH_FLAT_TOP:-0}" = 1 ]; then
   bash "$root/syn/synth.sh" sx_top > "$out/sx_top.run.log" 2>&1 || echo "synth: sx_top failed" >> "$out/sx_top.run.log"
 fi
 
-for unit in "${!lists[@]}" sx_top; do
+for unit in "${!sx_unit_files[@]}" sx_top; do
   [ "$unit" = sx_top ] && [ "${SYNTH_FLAT_TOP:-0}" != 1 ] && continue
   if [ -f "$out/$unit/summary.txt" ] && ! grep -q failed "$out/$unit.run.log"; then
     cat "$out/$unit/summary.txt"
