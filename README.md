@@ -153,7 +153,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | syndrome invariant at every half-iteration boundary, each admitted correction applied exactly once to data and both syndromes and a refused one to none, output valid equal to input valid delayed by D and D_enc, no flip outside the live words of its superframe | bound SVA, held in every receive-core and top-level test, each shown to fire on a planted fault (`dv/checkers/README.rst`) | `tb-rxc-*`, `tb-top-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `formal` |
-| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines (851 of 853), 100 % of branches (542 of 542), 22 of 22 cover points hit, 9 min 33 s in CI | `coverage` |
+| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines (851 of 853), 100 % of branches (542 of 542), 22 of 22 cover points hit, 9 min 33 s in CI, the same figures after the RAM change | `coverage` |
 | mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived, 6 dropped because their lines are gone | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
