@@ -157,6 +157,15 @@ sx_enc, whole       570,264     larger than what routes on this machine
 sx_bdc, whole       50,689      needs about 18 GB, more than the 12 GB
                                 allowed, so it is laid out as its leaves
                                 sx_bdc_loc and sx_bdc_pos
+sx_bdc_loc          24,777      killed for memory in detailed routing
+                                after 54 minutes, at a peak of 7.3 GB on
+                                the shared machine. After global routing
+                                the WC setup slack was +738 ps and the
+                                hold slack +17.2 ps. A second run, to
+                                resume at detailed routing, waited 25
+                                minutes for 12 GB of free memory and was
+                                not started.
+sx_bdc_pos          not known   not reached for lack of time
 sx_ilv_store        about 70k   about 35,000 flops, too large
 sx_syn_lane         5,185       run ended in detailed routing without a
                                 result (the process was killed)
@@ -177,7 +186,8 @@ sx_enc_solve        21,300      not queued for lack of time
 
 The cell counts of the whole units are as mapped by ``make synth``. The
 counts of leaves are generic gate counts from Yosys before mapping, used
-only to order the runs.
+only to order the runs, apart from sx_bdc_loc, whose count is the mapped
+cell count of its layout synthesis (``make pnr PNR_UNITS=sx_bdc_loc``).
 
 6 Whole-design timing
 =====================
