@@ -33,7 +33,7 @@ def read_points(path):
                     key, value = item.split("\x02", 1)
                     fields[key] = value
             name = fields.get("f", "")
-            rtl = re.search(r"(?:^|/)(rtl/[^/]+\.v)$", name)
+            rtl = re.search(r"(?:^|/)(rtl/(?:include/)?[^/]+\.vh?)$", name)
             kind = fields.get("t", "")
             if kind == "user":
                 key = ("user", fields.get("f", ""), fields.get("o", ""), 0, "")
@@ -71,7 +71,7 @@ def read_exclusions(path):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r"^(rtl/\S+\.v):(\d+)\s+(line|branch|all)\s+(\S.*)$", text)
+            match = re.match(r"^(rtl/\S+\.vh?):(\d+)\s+(line|branch|all)\s+(\S.*)$", text)
             if not match:
                 raise SystemExit(f"coverage: unparsed line {number} of {path}: {text}")
             exclusions.append((match[1], int(match[2]), match[3], match[4]))
