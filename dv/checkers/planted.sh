@@ -94,6 +94,14 @@ ONE_LINE = {
     # Lane stage ranks of sx_dat never start from zero
     "fq_rank_skew": ("rtl/sx_dat.v", ".fq_lane_rank (dat_fl_rank_q1),",
                      ".fq_lane_rank (dat_fl_rank_q1 | 1'b1),"),
+    # Macro read-out inverts bit 0 while row 5 is requested
+    "bank_read_bit": ("rtl/sx_dat_bank.v",
+                      "assign bank_rdout_data = bank_rd_word & {WORD_W{bank_rdout_q}};",
+                      "assign bank_rdout_data = (bank_rd_word ^ (bank_rdout_row == 6'd5)) & "
+                      "{WORD_W{bank_rdout_q}};"),
+    # Macro drops the landing of a flip while row 7 takes a flip read
+    "bank_land_drop": ("rtl/sx_dat_bank.v", "assign bank_flip_land  = (bank_op_q == OP_WRFLIP);",
+                       "assign bank_flip_land  = (bank_op_q == OP_WRFLIP) && bank_flip_row != 6'd7;"),
     # Cross updates of syndrome lane 21 lose bit 0 of their delta
     "syn_xu_bit": ("rtl/sx_syn.v", ".itr_xu_delta(syn_xu_delta[SX_SYN_W*lane+:SX_SYN_W]),",
                    ".itr_xu_delta(syn_xu_delta[SX_SYN_W*lane+:SX_SYN_W] & ~{31'd0, lane == 21}),"),
@@ -151,4 +159,4 @@ if ! grep -qs 'Assertion failed' "${logs[@]}"; then
   logs=("${copy}/planted.log")
 fi
 grep -ho 'Assertion failed in [^:]*' "${logs[@]}" |
-  sed 's/.*\.//' | sort | uniq -c | sort -rn | head -n 20 || true
+  sed 's/.*\.//' | grep '^a_' | sort | uniq -c | sort -rn | head -n 20 || true

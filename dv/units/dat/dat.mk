@@ -10,7 +10,8 @@ DAT_MODELS   := $(sort $(wildcard $(DAT_ROOT)/dv/ram_models/*.v))
 DAT_RAMS     := $(DAT_ROOT)/rtl/sx_ram_sp.v $(DAT_ROOT)/rtl/sx_ram_2p.v
 DAT_RTL      := $(sort $(wildcard $(DAT_ROOT)/rtl/sx_dat*.v)) $(DAT_RAMS)
 DAT_CHECKERS := $(DAT_ROOT)/dv/checkers/sx_dat_chk.sv $(DAT_ROOT)/dv/checkers/sx_dat_dly_chk.sv \
-                $(DAT_ROOT)/dv/checkers/sx_dat_fq_order_chk.sv
+                $(DAT_ROOT)/dv/checkers/sx_dat_fq_order_chk.sv \
+                $(DAT_ROOT)/dv/checkers/sx_dat_bank_word_chk.sv
 DAT_VFLAGS   := --binary --timing --assert -O2 --x-initial unique \
                 --output-split 3000 --output-split-cfuncs 300 -j $(DAT_JOBS) \
                 -Wno-fatal -Wno-lint -Wno-style $(DAT_INCLUDES)
