@@ -151,7 +151,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | syndrome invariant at every half-iteration boundary, each admitted correction applied exactly once to data and both syndromes and a refused one to none, output valid equal to input valid delayed by D and D_enc, no flip outside the live words of its superframe | bound SVA, held in every receive-core and top-level test, each shown to fire on a planted fault (`dv/checkers/README.rst`) | `tb-rxc-*`, `tb-top-*` |
-| concurrent twins of the formal properties: correction FIFO order and exactly-once, admission rank, push limits, room, deadline and refusal count, flip queue order, level, landing and report, macro words after stream writes and flips, syndrome read values, exact delay of every sx_dat_dly | bound SVA, held in `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc` (delay only), the fifteen receive-core tests and the seventeen top-level tests at DEC_ENGINES 4, each shown to fire on a one-line planted fault (`dv/checkers/README.rst`, known issue 7) | `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc`, `tb-rxc-*`, `tb-top-*` |
+| concurrent twins of the formal properties: correction FIFO order and exactly-once, admission rank, push limits, room, deadline and refusal count, flip queue order, level, landing and report, macro words after stream writes and flips, syndrome read values, exact delay of every sx_dat_dly | bound SVA, held in `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc` (delay only), the fifteen receive-core tests and the eighteen top-level tests of `make test` (`tb-top-target4` at DEC_ENGINES 8), each shown to fire on a one-line planted fault (`dv/checkers/README.rst`, known issue 7) | `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc`, `tb-rxc-*`, `tb-top-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `formal` |
 | RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines (851 of 853), 100 % of branches (542 of 542), 22 of 22 cover points hit, 9 min 33 s in CI | `coverage` |
