@@ -8,6 +8,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cells=${GATE_CELLS:-${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell}
 limit=${GATE_MEM:-12000000000}
+min_free=${GATE_MIN_FREE:-6}
 netlist=$root/build/gate/netlist
 all_units="sx_csr sx_aln_rx sx_aln_tx sx_enc sx_ilv sx_syn sx_itr sx_dat"
 units="$*"
@@ -63,7 +64,13 @@ echo "gate_xprop: cell models from $(echo $models | xargs -n1 basename | tr '\n'
 # -----------------------------------------------------------------------------
 # Compile and run
 # -----------------------------------------------------------------------------
-echo "gate_xprop: $(free -g | awk '/^Mem/ {print $7}') GB available"
+# The compile starts only with room left for the other work on the machine.
+free=$(free -g | awk '/^Mem/ {print $7}')
+echo "gate_xprop: $free GB available"
+if [ "$free" -lt "$min_free" ]; then
+  echo "gate_xprop: fewer than $min_free GB available, compile not started" >&2
+  exit 1
+fi
 /usr/bin/time -v -o "$out/compile.time" prlimit --as="$limit" \
   iverilog -g2005 -I"$root/rtl/include" -I"$root/rtl/tables" -o "$out/tb.vvp" \
   $sources $models "$cells/empty.v" "$root"/dv/ram_models/*.v "$root/dv/gate/sx_gate_xprop_tb.v" \

@@ -6,7 +6,7 @@ import collections
 import re
 import sys
 
-MODULE = re.compile(r"^module\s+(\S+)")
+MODULE = re.compile(r"^module\s+([\w$]+)")
 INSTANCE = re.compile(r"^\s*(\\?\S+)\s+(\\?\S+)\s*\($")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule", "parameter"}
 

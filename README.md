@@ -79,6 +79,7 @@ cycles. The legal pairs, measured by `make params`, are listed below.
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | mutant table (deliberate test bugs) |
 | `dv/coverage/` | coverage exclusions and datasheet |
+| `dv/gate/` | gate-level testbench, netlist shell and datasheet |
 | `formal/` | SymbiYosys proof harnesses and their datasheet |
 | `doc/` | specification, design review and physical design |
 | `syn/` | synthesis, timing and elaboration scripts, `pnr/` layout config and SDC |
@@ -104,8 +105,15 @@ each with its own build, and the illegal pair rejected), `make synth`
 (ASAP7 synthesis and timing of every unit and the linked whole design),
 `make pnr` (unit layout with OpenROAD-flow-scripts, `PNR_UNITS` picks
 units, `doc/physical.rst`), `make formal-long` (the proofs at shipped
-sizes), `make params` (parameter sweep) and `make tables` (regenerate the
-constant tables).
+sizes), `make params` (parameter sweep), `make tables` (regenerate the
+constant tables) and `make gate` (gate-level simulation of the linked
+netlist, `dv/gate/README.rst`). `make gate` synthesizes every unit whose
+sources changed, one at a time, links the unit netlists under a structural
+sx_top (`gate-netlist`), runs the Icarus testbench from X on it
+(`gate-xprop`) and the top-level loop test against the model in Verilator
+(`gate-sim`). `GATE_UNITS` keeps the units not listed as RTL, and
+`gate-xprop-groups` runs the Icarus check on groups of units that fit in
+memory.
 
 ## Measured results
 
@@ -148,6 +156,8 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_enc late superframes (the 2,000-cycle pause, spans of SX_TX_LATE_SPAN and one above, FEC off) | 1 run, 12 superframes, 4 late, passed | `test-enc-late` |
 | aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
 | aligner and register block leave reset with every output known (Icarus, from X) | passed | `test-xprop` |
+| sx_top netlist with the glue, sx_csr, sx_aln_rx and sx_aln_tx from their ASAP7 netlists (other units RTL) leaves reset with every control output known, Icarus with the platform cell models, from X, and answers the first APB read and write after reset as specified | passed, 45 checks over 46 edges (outside CI) | `make gate-xprop GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx"` |
+| the same netlist configuration in the top-level loop test, 4 superframes, 2 at BER 1e-3 | passed, 13,258 words each way equal to the model, every counter and ALARM equal (outside CI) | `make gate-sim GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx"` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | syndrome invariant at every half-iteration boundary, each admitted correction applied exactly once to data and both syndromes and a refused one to none, output valid equal to input valid delayed by D and D_enc, no flip outside the live words of its superframe | bound SVA, held in every receive-core and top-level test, each shown to fire on a planted fault (`dv/checkers/README.rst`) | `tb-rxc-*`, `tb-top-*` |
@@ -277,10 +287,19 @@ The items below are open. Each is a known gap, not a passing check.
    boundary is checked only by the linked run on netlists as mapped. The
    false path from rst_n also drops the recovery and removal checks of the
    asynchronous reset.
-5. No gate-level simulation was run: neither a netlist of sx_top or of a
-   reduced configuration against the model, nor a netlist started from X in
-   Icarus. Only the RTL of the aligners and the register block is checked
-   from X (`test-xprop`).
+5. Gate-level simulation has run on part of the netlist only. `make
+   gate-netlist` links the whole sx_top netlist of this tree (2,053,354
+   cells and 169 macros) from the unit netlists. The Icarus check from X
+   (`gate-xprop`) and the Verilator loop test against the model
+   (`gate-sim`) passed with the glue, sx_csr, sx_aln_rx and sx_aln_tx as
+   netlists and the other units as RTL. Neither check has run on the whole
+   netlist, which does not fit in the memory of this machine. Icarus passed
+   11.7 GB while compiling 1.6 million cells and was stopped, and Verilator
+   spent 36 minutes at 5.7 GB on the sx_enc netlist alone without writing
+   its model and was stopped. The sx_enc, sx_ilv, sx_syn, sx_itr and sx_dat
+   netlists have therefore not been simulated against the model. The bound
+   checkers other than sx_top_chk cannot bind to a netlist and are left
+   out of the gate-level build (`dv/gate/README.rst`).
 6. The formal proofs cover the correction FIFO, the flip queue with its
    bank, admission, the syndrome bypass of one sx_syn lane at 32 rows and
    the delay line, at the reduced sizes argued in `formal/README.rst`. The
