@@ -206,6 +206,10 @@ SX_FQ_DEPTH        15     entries of each flip queue
 SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
 =================  =====  ==================================================
 
+Every entry of a cross-bank FIFO decodes its write slot from its own copy
+of the write pointer. A single pointer flop drove 377 inputs and left the
+unit 1,013 ps short of the clock as mapped.
+
 7.1 Deadlines and starts
 ------------------------
 
@@ -304,6 +308,15 @@ sx_ram_2p, and its output is held at zero until every word has been written
 once after reset. The write buffer is never read from, because a buffered
 word is read out about 4,795 cycles after it is buffered, and an assertion
 checks that no read-out addresses it.
+
+The lane ranks and entries in front of the flip queues are registered in
+eight copies, one for each group of four queues, because a single copy
+drove 426 storage inputs. Each bank decodes its flip mask in the read
+cycle of a flip into two one-hot registers of 16 bits, one for each half
+of the bit index. The write cycle that follows uses them while the bit
+register still holds the same bit. Decoded from the bit register itself,
+the mask put 266 loads on each bit. These were the paths of −1,054 ps and
+−949 ps as mapped.
 
 9 sx_enc
 ========

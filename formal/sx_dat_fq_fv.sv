@@ -455,6 +455,8 @@ module sx_dat_fq_fv #(
   logic [ ROW_W-1:0] bank_row;
   logic [ BIT_W-1:0] bank_bit;
 
+  localparam logic [WORD_W-1:0] MASK_ONE = 1;
+
   assign bank_op     = u_bank.bank_op_q;
   assign bank_row    = u_bank.bank_row_q;
   assign bank_bit    = u_bank.bank_bit_q;
@@ -506,6 +508,7 @@ module sx_dat_fq_fv #(
       a_ref_flip_b : assert (ref_flip_b_q == (bank_op == OP_WRFLIP && bank_row == track_row));
       a_ref_bit_a : assert (!ref_flip_a_q || ref_bit_a_q == bank_bit);
       a_ref_bit_b : assert (!ref_flip_b_q || ref_bit_b_q == bank_bit);
+      a_flip_mask : assert (bank_op != OP_WRFLIP || u_bank.bank_flip_mask == (MASK_ONE << bank_bit));
       a_ref_direct : assert (ref_direct_q == (bank_op == OP_WRDIRECT && bank_row == track_row));
       a_ref_buffer : assert (ref_buffer_q == (bank_op == OP_WRBUFFER && bank_row == track_row));
       a_ref_rdout : assert (ref_rdout_q == (bank_op == OP_RDOUT && bank_row == track_row));

@@ -61,6 +61,8 @@ module sx_dat #(
   localparam RANK_W = 3;
   localparam LEVEL_W = 4;
   localparam ENTRY_W = PAIR_W + ROW_W + BIT_W + 1;
+  localparam GROUP_QUEUES = 4;
+  localparam QUEUE_GROUPS = QUEUES / GROUP_QUEUES;
 
   // ===========================================================================
   // Elaboration check
@@ -233,8 +235,6 @@ module sx_dat #(
 
   reg [        NF-1:0] dat_fl_valid_q1;
   reg [NF*QUEUE_W-1:0] dat_fl_queue_q1;
-  reg [ NF*RANK_W-1:0] dat_fl_rank_q1;
-  reg [NF*ENTRY_W-1:0] dat_fl_entry_q1;
 
   // Queue, rank and physical pair of every lane
   always @(*) begin : p_lane_decode
@@ -271,13 +271,26 @@ module sx_dat #(
     if (!rst_n) begin
       dat_fl_valid_q1 <= {NF{1'b0}};
       dat_fl_queue_q1 <= {(NF * QUEUE_W) {1'b0}};
-      dat_fl_rank_q1  <= {(NF * RANK_W) {1'b0}};
-      dat_fl_entry_q1 <= {(NF * ENTRY_W) {1'b0}};
     end else begin
       dat_fl_valid_q1 <= itr_flip_valid;
       dat_fl_queue_q1 <= dat_fl_queue;
-      dat_fl_rank_q1  <= dat_fl_rank;
-      dat_fl_entry_q1 <= dat_fl_entry;
+    end
+  end
+
+  // Every group of four queues stores from its own copy of the lane ranks
+  // and entries. A single copy drove more than 400 storage inputs and
+  // missed the clock by about 1 ns as mapped.
+  reg [ QUEUE_GROUPS*NF*RANK_W-1:0] dat_fl_rank_q1;
+  reg [QUEUE_GROUPS*NF*ENTRY_W-1:0] dat_fl_entry_q1;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_fl_rank_q1  <= {(QUEUE_GROUPS * NF * RANK_W) {1'b0}};
+      dat_fl_entry_q1 <= {(QUEUE_GROUPS * NF * ENTRY_W) {1'b0}};
+    end else begin
+      dat_fl_rank_q1  <= {QUEUE_GROUPS{dat_fl_rank}};
+      dat_fl_entry_q1 <= {QUEUE_GROUPS{dat_fl_entry}};
     end
   end
 
@@ -324,8 +337,8 @@ module sx_dat #(
           .rst_n        (rst_n),
           .fq_push_match(dat_fl_push_match[gen_queue*NF+:NF]),
           .fq_lane_match(dat_fl_lane_match[gen_queue*NF+:NF]),
-          .fq_lane_rank (dat_fl_rank_q1),
-          .fq_lane_entry(dat_fl_entry_q1),
+          .fq_lane_rank (dat_fl_rank_q1[(gen_queue/GROUP_QUEUES)*NF*RANK_W+:NF*RANK_W]),
+          .fq_lane_entry(dat_fl_entry_q1[(gen_queue/GROUP_QUEUES)*NF*ENTRY_W+:NF*ENTRY_W]),
           .fq_land      (dat_fq_land[gen_queue]),
           .fq_old       (dat_fq_old[gen_queue]),
           .fq_level     (dat_fq_level[gen_queue*LEVEL_W+:LEVEL_W]),

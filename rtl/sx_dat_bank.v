@@ -37,6 +37,14 @@ module sx_dat_bank #(
   localparam [OP_W-1:0] OP_WRBUFFER = 3'd4;
   localparam [OP_W-1:0] OP_WRFLIP = 3'd5;
 
+  // Flip mask, decoded as two halves of the bit index
+  localparam LOW_W = (BIT_W + 1) / 2;
+  localparam LOW_SEL = 1 << LOW_W;
+  localparam HIGH_SEL = WORD_W / LOW_SEL;
+  localparam [BIT_W-1:0] LOW_MASK = LOW_SEL - 1;
+  localparam [LOW_SEL-1:0] LOW_ONE = 1;
+  localparam [HIGH_SEL-1:0] HIGH_ONE = 1;
+
   // ---------------------------------------------------------------------------
   // Port arbitration
   // ---------------------------------------------------------------------------
@@ -89,7 +97,31 @@ module sx_dat_bank #(
 
   assign bank_ce = (bank_op_q != OP_IDLE);
   assign bank_we = (bank_op_q == OP_WRDIRECT) || (bank_op_q == OP_WRBUFFER) || (bank_op_q == OP_WRFLIP);
-  assign bank_flip_mask = {{(WORD_W - 1) {1'b0}}, 1'b1} << bank_bit_q;
+
+  // The mask is decoded from the bit register in the read cycle of the flip
+  // and is only used in the write cycle that follows, when the bit register
+  // still holds the same bit. Decoded from the register itself, the bit drove
+  // more than 250 inputs and missed the clock by about 1 ns as mapped.
+  reg [ LOW_SEL-1:0] bank_mask_low_q;
+  reg [HIGH_SEL-1:0] bank_mask_high_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_mask_low_q  <= {LOW_SEL{1'b0}};
+      bank_mask_high_q <= {HIGH_SEL{1'b0}};
+    end else begin
+      bank_mask_low_q  <= LOW_ONE << (bank_bit_q & LOW_MASK);
+      bank_mask_high_q <= HIGH_ONE << (bank_bit_q >> LOW_W);
+    end
+  end
+
+  genvar mask_bit;
+  generate
+    for (mask_bit = 0; mask_bit < WORD_W; mask_bit = mask_bit + 1) begin : g_mask
+      assign bank_flip_mask[mask_bit] = bank_mask_high_q[mask_bit/LOW_SEL] &&
+          bank_mask_low_q[mask_bit%LOW_SEL];
+    end
+  endgenerate
 
   // The flip write data comes straight from the macro output of the read in
   // the previous cycle. This path from clock to write data is the critical
