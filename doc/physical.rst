@@ -105,12 +105,13 @@ the synthesized design.
 Every row below was measured by ``make pnr PNR_UNITS=<unit>`` and passed
 the check. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux were laid out on
 the RTL of this tree. The other rows were laid out on the RTL before its
-last changes, which left sx_aln_tx, sx_aln_rx, sx_dat_dly and sx_ilv_wr
-untouched and made the row count of sx_itr_map a parameter whose default
-gives the same netlist. Slacks are in ps after extraction, area
-is the placed cell area including macros, utilization is the final one of
-the core, and time and memory are the wall-clock time and the peak of the
-whole flow on a shared machine.
+last changes, which left sx_aln_tx, sx_dat_dly and sx_ilv_wr untouched
+and made the row count of sx_itr_map a parameter whose default gives the
+same netlist. The sx_aln_rx row predates the copies of its offset
+register (891 more cells as mapped) and was not repeated. Slacks are in ps
+after extraction, area is the placed cell area including macros,
+utilization is the final one of the core, and time and memory are the
+wall-clock time and the peak of the whole flow on a shared machine.
 
 ============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
 Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem

@@ -179,39 +179,46 @@ ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
 black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
 synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
 placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic. The sx_itr, sx_dat and
-sx_csr rows were taken on their RTL before the read-out deadline logic, the
-row-count parameter and the TX_LATE counter, and were not repeated. The
-other units are unchanged since, and sx_enc was measured after its own
-change.
+counts no wire capacitance, so it is optimistic. The sx_aln_rx, sx_itr
+and sx_dat rows were taken on the RTL of this tree. The sx_csr row was
+taken before the TX_LATE counter and was not repeated. The other units are
+unchanged since, and sx_enc was measured after its own change.
 
 | unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
 |---|---|---|---|---|
 | sx_bdc | 50,689 | +920 | +979 | `make synth` |
 | sx_syn (MODE 0) | 373,282 | +915 | +1,094 | `make synth` |
 | sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
-| sx_itr (with four sx_bdc) | 312,054 | −1,021 | +861 | `make synth` |
-| sx_dat | 429,228 | −1,054 | not measured (run stopped) | `make synth` |
+| sx_itr (with four sx_bdc) | 363,953 | +657 | +845 | `make synth` (`syn/synth.sh sx_itr`) |
+| sx_dat | 433,453 | +190 | not measured (run not finished) | `make synth` (`syn/synth.sh sx_dat`) |
 | sx_enc | 571,662 | +532 | +427 | `make synth` (`syn/synth.sh sx_enc`) |
-| sx_aln_rx | 10,671 | +303 | +639 | `make synth` |
+| sx_aln_rx | 10,671 | +303 | +639 | `make synth` (`syn/synth.sh sx_aln_rx`) |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
 | sx_csr | 3,080 | +612 | +612 | `make synth` |
 | sx_top, linked from the unit netlists | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
 
-Every negative figure as mapped is a register output or gate driving
-hundreds of loads, which ABC does not buffer (in sx_itr a reset flop spends
-1,828 ps on its own output). sx_enc was at −5,661 ps as mapped while the 32
-remainder lanes of its sx_syn shared one read request, which Yosys merged
-into one read-enable flop per set with 1,248 loads. Each lane now has its
-own request register, and the sx_enc row was measured after that change.
-The repair run of sx_dat was stopped before it reported.
+Before their changes on this tree, sx_itr was at −1,013 ps (312,500
+cells), sx_dat at −1,054 ps (429,228 cells) and sx_aln_rx at −272 ps (9,780
+cells) as mapped. Each miss was a register driving hundreds of loads,
+which ABC does not buffer. In sx_itr it was the write pointer of every
+cross-bank FIFO (377 loads, 1,724 ps on its own output), in sx_dat the lane
+entries in front of the flip queues (426 loads) and the flip bit of every
+bank (266 loads), and in sx_aln_rx the byte offset (182 loads). These
+registers are now copied, or decoded one cycle ahead, as described in the
+microarchitecture document (sections 3, 7 and 8). sx_enc was at −5,661 ps
+as mapped while the 32 remainder lanes of its sx_syn shared one read
+request, which Yosys merged into one read-enable flop per set with 1,248
+loads. Each lane now has its own request register, and the sx_enc row was
+measured after that change.
 
 The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
 after the units. It builds a structural sx_top with the units as black
 boxes, links the unit netlists under it and runs one OpenSTA pass at the
 slow corner on data pins. The linked run below used unit netlists
-synthesized before the sx_enc change above, so its u_enc row and its
-worst figure still show the merged read request, and it was not repeated.
+synthesized before the sx_enc change above and before the changes to
+sx_aln_rx, sx_itr and sx_dat, so its u_enc, u_rxc.u_dat, u_rxc.u_itr and
+u_aln_rx rows and its worst figure show the old netlists, and it was not
+repeated.
 The worst slack per unit instance, taken at the unit's endpoints, is
 listed below. The linked run took 14 minutes and 7.5 GB.
 
@@ -233,8 +240,9 @@ corners, 1,875 ps). The units that passed are listed below, with the worst
 slack after extraction. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux
 were laid out on the RTL of this tree, and the others on the RTL before its
 last changes, which did not touch them apart from the row-count parameter
-of sx_itr_map. The large units were laid out as their leaves, and the units
-and leaves not laid out are listed with the reason in `doc/physical.rst`.
+of sx_itr_map and the copies of the sx_aln_rx offset register. The large
+units were laid out as their leaves, and the units and leaves not laid out
+are listed with the reason in `doc/physical.rst`.
 
 | unit or leaf | cells | WC setup / hold (ps) | BC setup / hold (ps) | nets routed | DRC | make target |
 |---|---|---|---|---|---|---|
@@ -252,15 +260,20 @@ and leaves not laid out are listed with the reason in `doc/physical.rst`.
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing is not closed as mapped for sx_itr (−1,021 ps), sx_dat
-   (−1,054 ps) and sx_aln_rx (−272 ps). After repair_design sx_itr and
-   sx_aln_rx meet 1,875 ps, but that step counts no wire capacitance, and
-   sx_dat has no repaired figure in this tree. The new deadline and start
-   logic of sx_itr has no synthesis figure yet.
+1. sx_itr, sx_dat and sx_aln_rx now meet 1,875 ps as mapped, but sx_dat
+   keeps only +190 ps. Its worst path starts at the write-defer flag, which
+   gates the 256-bit write buffer and the buffer request of all 96 banks
+   and spends 829 ps on its own output. The copies of the FIFO write
+   pointer cost sx_itr 51,453 cells as mapped (363,953 against 312,500),
+   because every entry now decodes its own copy. Copies shared by groups of
+   entries were not tried. The figures after repair_design count no wire
+   capacitance, and the repair run of sx_dat did not finish in the time
+   it was given.
 2. The whole design has not been synthesized flat. The linked run of `make
    synth` times it from the unit netlists as mapped, so it carries the
    unbuffered nets of each unit, and it was run on netlists from before the
-   sx_enc change (u_enc −5,661 ps there, +532 ps for sx_enc alone now).
+   sx_enc change (u_enc −5,661 ps there, +532 ps for sx_enc alone now) and
+   before the changes to sx_aln_rx, sx_itr and sx_dat.
 3. Layout has passed for three whole units (sx_aln_tx, sx_csr and
    sx_aln_rx) and six leaves (sx_dat_ptr, sx_itr_map, sx_itr_sched,
    sx_dat_dly, sx_enc_mux, sx_ilv_wr). sx_bdc (50,689 cells) and
