@@ -190,7 +190,7 @@ unchanged since, and sx_enc was measured after its own change.
 | sx_syn (MODE 0) | 373,282 | +915 | +1,094 | `make synth` |
 | sx_ilv (TX 0) | 353,318 | +907 | +1,055 | `make synth` |
 | sx_itr (with four sx_bdc) | 363,953 | +657 | +845 | `make synth` (`syn/synth.sh sx_itr`) |
-| sx_dat | 433,453 | +190 | not measured (run not finished) | `make synth` (`syn/synth.sh sx_dat`) |
+| sx_dat | 433,453 | +190 | +656 | `make synth` (`syn/synth.sh sx_dat`) |
 | sx_enc | 571,662 | +532 | +427 | `make synth` (`syn/synth.sh sx_enc`) |
 | sx_aln_rx | 10,671 | +303 | +639 | `make synth` (`syn/synth.sh sx_aln_rx`) |
 | sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
@@ -265,10 +265,11 @@ The items below are open. Each is a known gap, not a passing check.
    gates the 256-bit write buffer and the buffer request of all 96 banks
    and spends 829 ps on its own output. The copies of the FIFO write
    pointer cost sx_itr 51,453 cells as mapped (363,953 against 312,500),
-   because every entry now decodes its own copy. Copies shared by groups of
-   entries were not tried. The figures after repair_design count no wire
-   capacitance, and the repair run of sx_dat did not finish in the time
-   it was given.
+   because every entry now decodes its own copy. Four copies per FIFO,
+   written by one always block as a replicated vector, were merged back
+   into one flop by Yosys despite the keep attribute (−1,424 ps), so
+   sharing a copy among entries needs separate always blocks. The figures
+   after repair_design count no wire capacitance.
 2. The whole design has not been synthesized flat. The linked run of `make
    synth` times it from the unit netlists as mapped, so it carries the
    unbuffered nets of each unit, and it was run on netlists from before the
