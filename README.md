@@ -266,9 +266,9 @@ The items below are open. Each is a known gap, not a passing check.
    and spends 829 ps on its own output. The copies of the FIFO write
    pointer cost sx_itr 51,453 cells as mapped (363,953 against 312,500),
    because every entry now decodes its own copy. Four copies per FIFO,
-   written by one always block as a replicated vector, were merged back
-   into one flop by Yosys despite the keep attribute (−1,424 ps), so
-   sharing a copy among entries needs separate always blocks. The figures
+   written by one always block as a replicated vector, gave −1,424 ps with
+   2,212 ps on the output of one copy, which points to Yosys merging them
+   despite the keep attribute, so that variant was not kept. The figures
    after repair_design count no wire capacitance.
 2. The whole design has not been synthesized flat. The linked run of `make
    synth` times it from the unit netlists as mapped, so it carries the
