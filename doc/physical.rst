@@ -12,12 +12,12 @@ routing to a final timing run on extracted parasitics. A unit passes when
 every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
-The units that exceed what this machine can route (sx_itr, sx_dat,
-sx_enc and sx_bdc) are laid out as their leaf modules instead. sx_syn and
-sx_ilv were counted among them while their 32-word RAMs were flops, and no
-whole layout of either has been tried since they moved to register files.
-The whole design is timed separately by linking the synthesized unit
-netlists under sx_top (section 6).
+Units above about 40,000 cells are laid out as their leaf modules instead
+(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). sx_syn and sx_ilv
+came below that size when their 32-word RAMs moved to register files, but
+no whole layout of either has been tried. The whole design is timed
+separately by linking the synthesized unit netlists under sx_top
+(section 6).
 
 2 Flow
 ======
@@ -52,7 +52,8 @@ Macro halo                MACRO_PLACE_HALO = 2 2
 Empty GDS cells           GDS_ALLOW_EMPTY = fake.*
 Core                      aspect ratio 1, margin 2 um, utilization per unit
 Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
-Cores                     NUM_CORES = 3
+Cores                     NUM_CORES = 3 by default (2 or 3 in the
+                          runs of section 4)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
 ========================  ===================================================
 
@@ -108,98 +109,99 @@ the synthesized design.
 ================
 
 Every row below was measured by ``make pnr PNR_UNITS=<unit>`` and passed
-the check. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux were laid out on
-the RTL of this tree. The other rows were laid out on the RTL before its
-last changes, which left sx_aln_tx, sx_dat_dly and sx_ilv_wr untouched
-and made the row count of sx_itr_map a parameter whose default gives the
-same netlist. The sx_aln_rx row predates the copies of its offset
-register (891 more cells as mapped) and was not repeated. Slacks are in ps
+the check. The RTL state of each row is given in the last column. "Final"
+means the RTL of this tree. "Older" means an earlier tree whose RTL of that
+leaf differs from this one as listed after the table. Slacks are in ps
 after extraction, area is the placed cell area including macros,
 utilization is the final one of the core, and time and memory are the
 wall-clock time and the peak of the whole flow on a shared machine.
 
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
-Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
+Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem  RTL
                               (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
-sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5
-sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0
-sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1
-sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5
-sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3
-sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2
-sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4
-sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9
-sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
+sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5  final
+sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0  final
+sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6  older
+sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1  final
+sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2  final
+sx_dat_bank   3,990   1       1,866   31.4   589     58.5   1,086   15.0   3,983   0    16.9   3.0  older
+sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8  final
+sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5  final
+sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3  final
+sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4  final
+sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1  final
+sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3  older
+sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8  final
+sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9  final
+sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4  final
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
 
 Nets routed counts signal nets with at least two pins, and in every row
 it equals the number of such nets. The cell counts include the buffers,
 clock tree, tap and tie cells added by the flow but not filler cells.
-The sx_aln_rx time adds its two runs (53.6 minutes until the first was
-killed for memory in detailed routing, 40.2 minutes for the second, which
-resumed at detailed routing), and its four macros are fakeregfile_128x64
-tiles of the frame history. Leaves were laid out with their default
-parameters, which are the values
+Leaves were laid out with their default parameters, which are the values
 the decoder instantiates (sx_dat_dly with DELAY 4,793 and WIDTH 3, for
-example). The three macros of sx_dat_dly are fakeregfile_128x64 tiles.
+example). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
+tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
+sx_syn_lane are fakeregfile_32x46. The sx_aln_rx time adds two runs, the
+first killed for memory in detailed routing and the second resumed there.
+
+The three rows on older RTL differ from this tree as follows. sx_aln_rx
+predates the 11 copies of its byte offset register (891 more cells as
+mapped). sx_dat_bank predates the flip mask decoded one cycle ahead.
+sx_itr_xq predates the copy of the write pointer in each entry. None of the
+three was repeated.
 
 5 Units not laid out
 ====================
 
-The units and leaves below were not laid out.
+The units and leaves below have no passing layout. A whole unit is covered
+by the layout of its leaves where those passed.
 
 ==================  ==========  ===============================================
 Unit or leaf        Cells       Reason
 ==================  ==========  ===============================================
-sx_syn, whole       48,143      not run since its RAMs were placed in
-                                register files (64 macros)
-sx_ilv, whole       32,719      not run since its RAMs were placed in
-                                register files (64 macros)
-sx_itr, whole       312,054     larger than what routes on this machine
-sx_dat, whole       429,228     larger than what routes on this machine
-sx_enc, whole       88,372      larger than what routes on this machine
-sx_bdc, whole       50,689      needs about 18 GB, more than the 12 GB
-                                allowed, so it is laid out as its leaves
-                                sx_bdc_loc and sx_bdc_pos
-sx_bdc_loc          24,777      killed for memory in detailed routing
-                                after 54 minutes, at a peak of 7.3 GB on
-                                the shared machine. After global routing
-                                the WC setup slack was +738 ps and the
-                                hold slack +17.2 ps. A second run, to
-                                resume at detailed routing, waited 25
-                                minutes for 12 GB of free memory and was
-                                not started.
-sx_bdc_pos          not known   not reached for lack of time
-sx_ilv_store        2,048       not run since its 32 RAMs were placed in
-                                fakeregfile_32x46 macros (it had about
-                                35,000 flops before)
-sx_syn_lane         935         not run since its 2 RAMs were placed in
-                                fakeregfile_32x46 macros. The earlier run,
-                                with the RAMs in flops (5,185 cells), ended
-                                in detailed routing without a result.
-sx_itr_scan         1,270       both runs stopped at pin placement, with
-                                724 pin positions at 40 % utilization and
-                                980 at 20 % for 1,048 pins. The core is set
-                                to 15 % for the next run, which has not
-                                been made.
-sx_dat_bank         2,637       run left without a checked result
-sx_dat_fq           5,650       queued, not reached
-sx_itr_adm          9,035       queued, not reached
-sx_itr_xq           9,411       queued, not reached
-sx_enc_par          10,609      queued, not reached
-sx_ilv_rd           21,159      not queued for lack of time
-sx_enc_buf          21,917      not queued for lack of time
-sx_enc_solve        21,300      not queued for lack of time
+sx_syn, whole       48,143      not run. Its leaf sx_syn_lane passed, and
+                                the rest of sx_syn is 32 instances of it
+                                with their port wiring.
+sx_ilv, whole       32,719      not run. Its leaf sx_ilv_wr passed.
+sx_itr, whole       363,912     larger than what routes on this machine.
+                                Its five leaves passed, and its four
+                                sx_bdc engines are listed below.
+sx_dat, whole       433,453     larger than what routes on this machine.
+                                Its four leaves passed.
+sx_enc, whole       88,372      not run. Its leaf sx_enc_mux passed.
+sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
+                                its leaves sx_bdc_loc and sx_bdc_pos
+sx_bdc_loc          24,777      two runs, both without a result. The
+                                first was killed for memory at 80 % of the
+                                first detailed-routing pass (7.3 GB), the
+                                second was stopped for lack of time in that
+                                pass (8.1 GB, 9,003 violations at 50 %).
+                                After global routing the WC setup slack
+                                was +738 ps.
+sx_bdc_pos          45,338      one run, stopped for lack of time at 60 %
+                                of the first detailed-routing pass (10.7
+                                GB, 9,383 violations). After global
+                                routing the WC setup slack was +524 ps.
+sx_ilv_store        2,048       clock tree stage stopped by the flow's
+                                limit on hold buffers (RSZ-0060) after
+                                1,473 buffers, with −71 ps of hold slack
+                                left at the data pins of its 32
+                                fakeregfile_32x46 macros. One run.
+sx_ilv_rd           21,159      killed for memory in detailed routing,
+                                at 6.3 GB on the shared machine. One run.
+sx_enc_par          10,609      not run for lack of time
+sx_enc_buf          21,917      not run for lack of time
+sx_enc_solve        21,300      not run for lack of time
 ==================  ==========  ===============================================
 
-The cell counts of the whole units are as mapped by ``make synth``. The
-counts of leaves are generic gate counts from Yosys before mapping, used
-only to order the runs, with the macros of a leaf counted as one cell each.
-The counts of sx_syn, sx_ilv, sx_enc, sx_ilv_store and sx_syn_lane were
-taken after the RAM change, the others before it. The sx_bdc_loc count is
-the mapped cell count of its layout synthesis (``make pnr
-PNR_UNITS=sx_bdc_loc``).
+The cell counts of the whole units are as mapped by ``make synth`` on this
+tree. The counts of sx_ilv_rd, sx_enc_par, sx_enc_buf and sx_enc_solve are
+generic gate counts from Yosys before mapping, used only to order the
+runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
+their layout synthesis.
 
 6 Whole-design timing
 =====================
@@ -209,28 +211,29 @@ The synthesized unit netlists are linked under a structural sx_top by
 the slow corner on data pins, with the port budgets of ``sx.sdc`` at the
 chip pins. The synchronized reset net is cut, because it is unbuffered in
 this netlist and feeds only asynchronous reset pins and pready. The result
-is listed below, per unit instance at its endpoints. It was run on unit
-netlists synthesized before the 32-word RAMs of sx_syn and sx_ilv moved to
-register files, so the rows of u_rxc.u_syn, u_rxc.u_ilv and u_enc and the
-total are stale.
+on the netlists of this tree is listed below, per unit instance at its
+endpoints.
 
 =============  ==========  ==================  ===============================
 Instance       Cells       Worst slack (ps)    Start point of that path
 =============  ==========  ==================  ===============================
-u_enc          570,264     −5,661              inside u_enc
-u_rxc.u_dat    429,228     −1,054              inside u_rxc.u_dat
-u_rxc.u_itr    312,054     −1,021              inside u_rxc.u_itr
-u_aln_rx       9,780       −272                inside u_aln_rx
-u_rxc.u_syn    373,282     +194                u_rxc.u_itr
-u_rxc.u_ilv    353,318     +513                u_aln_rx
-u_csr          3,080       +612                inside u_csr
+u_csr          3,293       −815                input penable
+u_aln_rx       10,671      −437                a register of u_csr
+u_rxc.u_dat    433,453     +190                inside u_rxc.u_dat
+u_rxc.u_syn    48,143      +207                u_rxc.u_itr
+u_rxc.u_itr    363,912     +435                u_aln_rx
+u_rxc.u_ilv    32,719      +474                u_aln_rx
+u_enc          88,372      +748                inside u_enc
 u_aln_tx       453         +1,219              input sys_tx_valid
 top glue       15                              reset synchronizer and ties
-total          2,051,474   −5,661
+total          981,031     −815
 =============  ==========  ==================  ===============================
 
-These are netlists as mapped, without placement or buffering, so every
-negative figure is a high-fanout net that layout would buffer. The two
-boundary paths (sx_itr to sx_syn and sx_aln_rx to sx_ilv) pass with
-+194 ps and +513 ps before any buffering. The run took 14 minutes and
-7.5 GB.
+These are netlists as mapped, without placement or buffering. The worst
+path enters at penable with its 375 ps budget and passes an OR3x1 gate of
+the APB decode in u_csr that spends 1,923 ps on its unbuffered load. The
+second starts at a control register of u_csr and ends in u_aln_rx. sx_csr
+alone passed layout with the same port budgets at +473 ps (WC), where the
+flow buffers that net, but the two paths are not closed as mapped. The
+boundary paths from sx_itr to sx_syn and from sx_aln_rx into sx_itr and
+sx_ilv pass. The run took 2 minutes 38 seconds and 4.0 GB.

@@ -95,7 +95,8 @@ structural checks) and `test` (every unit and top-level test), then
 `formal` (SymbiYosys proofs, `formal/README.rst`), `coverage` (line, branch
 and cover-point coverage, `dv/coverage/README.rst`) and `mutants`
 (`dv/mutants/README.rst`). From a clean clone with an empty HOME, `.ci/run`
-took 23 and 24 minutes in two runs on 8 cores. The tools are Verilator 5.052 with
+took 44 minutes on 8 cores for this tree, with two layouts and a synthesis
+running on the same machine. The tools are Verilator 5.052 with
 verilator_coverage, Yosys with read_slang, SymbiYosys with bitwuzla and
 abc, eqy, slang, Icarus Verilog, gcc and Python 3.
 
@@ -164,7 +165,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | concurrent twins of the formal properties: correction FIFO order and exactly-once, admission rank, push limits, room, deadline and refusal count, flip queue order, level, landing and report, macro words after stream writes and flips, syndrome read values, exact delay of every sx_dat_dly | bound SVA, held in `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc` (delay only), the fifteen receive-core tests and the eighteen top-level tests of `make test` (`tb-top-target4` at DEC_ENGINES 8), each shown to fire on a one-line planted fault (`dv/checkers/README.rst`, known issue 7) | `test-itr`, `test-dat`, `test-ilvsyn`, `test-enc`, `tb-rxc-*`, `tb-top-*` |
 | every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as the budget says | 35 passed | `make params` |
 | sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and sx_dat_dly proved unbounded at the sizes listed in `formal/README.rst`, every cover reached | 13 of 13 passed | `formal` |
-| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines (851 of 853), 100 % of branches (542 of 542), 22 of 22 cover points hit, 9 min 33 s in CI, the same figures after the RAM change | `coverage` |
+| RTL coverage of the unit tests and a top-level subset, with the cover points of the test plan | 99.77 % of lines (869 of 871, the function bodies of `rtl/include` counted), 100 % of branches (552 of 552), 22 of 22 cover points hit | `coverage` |
 | mutants of every unit (deliberate test bugs, `dv/mutants/mutants.tsv`) | 30 live rows: 29 killed, m14 proved equivalent with eqy, none waived, 6 dropped because their lines are gone | `mutants` |
 
 Late superframes, line stops and CTRL writes at their sampling edges are
@@ -185,130 +186,152 @@ therefore flushed on receive and late on transmit and is counted as such.
 | top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge before, at and after their capture edges (n+3 and n+1), 16 writes over 8 superframes at BER 1e-3 | passed, words, counters and ALARM equal the model | `tb-top-ctrledge` |
 | top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8), (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check | passed at all five, each with 0 refused corrections and 0 residual bits over 6 superframes at BER 1e-3, and (6,2) stopped by `sx_itr_illegal_parameter_pair` | `make tb-params` (outside CI) |
 
-Synthesis was run unit by unit with `make synth` (Yosys with read_slang,
-ABC mapping to the ASAP7 RVT cells at the slow corner, platform macros as
-black boxes, OpenSTA at 1,875 ps on data pins). The first slack is the
-synthesized netlist as mapped. The second follows `syn/repair.sh`, a rough
-placement with OpenROAD repair_design, which buffers high-fanout nets but
-counts no wire capacitance, so it is optimistic. The sx_syn, sx_ilv and
-sx_enc rows were measured after the 32-word RAMs of more than 512 bits were
-placed in register files, and repair_design was not run on them. The
-sx_aln_rx, sx_itr and sx_dat rows were measured after their timing changes
-(sx_itr with the decoder before its split into two leaves, which eqy proved
-equivalent). The sx_bdc row was measured before that split. The sx_csr row
-was taken before the TX_LATE counter and was not repeated.
+Synthesis was run unit by unit on the RTL of this tree with the scripts
+of `make synth` (`syn/synth.sh` and `syn/repair.sh` per unit, then
+`syn/sta_top.sh`): Yosys with read_slang, ABC mapping to the ASAP7 RVT
+cells at the slow corner, platform macros as black boxes, OpenSTA at
+1,875 ps on data pins. The first slack is the netlist as mapped. The second
+follows a rough placement with OpenROAD repair_design, which buffers
+high-fanout nets but counts no wire capacitance, so it is optimistic. The
+repair figures of sx_itr, sx_dat and sx_aln_rx were taken on the same RTL
+in an earlier run (sx_itr with the decoder before its split into two
+leaves, which eqy proved equivalent).
 
-| unit | cells | slack as mapped (ps) | slack after repair_design (ps) | make target |
-|---|---|---|---|---|
-| sx_bdc | 50,689 | +920 | +979 | `make synth` |
-| sx_syn (MODE 0), 7,428 flops and 64 register files | 48,143 | +1,094 | not run | `make synth` (`syn/synth.sh sx_syn`) |
-| sx_ilv (TX 0), 6,104 flops and 64 register files | 32,719 | +918 | not run | `make synth` (`syn/synth.sh sx_ilv`) |
-| sx_itr (with four sx_bdc) | 363,953 | +657 | +845 | `make synth` (`syn/synth.sh sx_itr`) |
-| sx_dat | 433,453 | +190 | +656 | `make synth` (`syn/synth.sh sx_dat`) |
-| sx_enc, 15,066 flops and 162 macros | 88,372 | +748 | not run | `make synth` (`syn/synth.sh sx_enc`) |
-| sx_aln_rx | 10,671 | +303 | +639 | `make synth` (`syn/synth.sh sx_aln_rx`) |
-| sx_aln_tx | 453 | +1,407 | +1,407 | `make synth` |
-| sx_csr | 3,080 | +612 | +612 | `make synth` |
-| sx_top, linked from the unit netlists (stale, see below) | 2,051,474 | −5,661 | not run | `make synth` (`syn/sta_top.sh`) |
+| unit | cells | flops | macros | slack as mapped (ps) | slack after repair_design (ps) | make target |
+|---|---|---|---|---|---|---|
+| sx_bdc | 50,713 | 1,601 | 0 | +917 | +942 | `make synth` |
+| sx_syn (MODE 0) | 48,143 | 7,428 | 64 | +1,094 | +1,121 | `make synth` |
+| sx_ilv (TX 0) | 32,719 | 6,104 | 64 | +918 | +1,042 | `make synth` |
+| sx_itr (with four sx_bdc) | 363,912 | 25,629 | 0 | +672 | +845 | `make synth` |
+| sx_dat | 433,453 | 21,389 | 99 | +190 | +656 | `make synth` |
+| sx_enc | 88,372 | 15,066 | 162 | +748 | +576 | `make synth` |
+| sx_aln_rx | 10,671 | 983 | 4 | +303 | +639 | `make synth` |
+| sx_aln_tx | 453 | 278 | 0 | +1,407 | +1,407 | `make synth` |
+| sx_csr | 3,293 | 435 | 0 | +633 | +633 | `make synth` |
+| sx_top, linked from the unit netlists | 981,031 | 77,314 | 393 | −815 | not run | `make synth` (`syn/sta_top.sh`) |
 
-Before their changes on this tree, sx_itr was at −1,013 ps (312,500
-cells), sx_dat at −1,054 ps (429,228 cells) and sx_aln_rx at −272 ps (9,780
-cells) as mapped. Each miss was a register driving hundreds of loads,
-which ABC does not buffer. In sx_itr it was the write pointer of every
-cross-bank FIFO (377 loads, 1,724 ps on its own output), in sx_dat the lane
-entries in front of the flip queues (426 loads) and the flip bit of every
-bank (266 loads), and in sx_aln_rx the byte offset (182 loads). These
-registers are now copied, or decoded one cycle ahead, as described in the
-microarchitecture document (sections 3, 7 and 8). sx_enc was at −5,661 ps
-as mapped while the 32 remainder lanes of its sx_syn shared one read
-request, which Yosys merged into one read-enable flop per set with 1,248
-loads. Each lane now has its own request register, and the sx_enc row was
-measured after that change.
+The 32-word RAMs of more than 512 bits sit in fakeregfile_32x46 macros,
+224 of them in the syndrome and interleaver stores. Before that change the
+design had 2.05 M cells as mapped (sx_syn 373,282, sx_ilv 353,318, sx_enc
+571,662). The worst path that starts at a register file is the Horner
+read-modify-write of sx_syn_lane, which arrives at 676 ps as mapped (218 ps
+of it the macro clock to output). The high-fanout registers that failed as
+mapped earlier (the write pointer of every cross-bank FIFO of sx_itr at
+−1,013 ps, the flip-queue lane entries and the bank flip bit of sx_dat at
+−1,054 ps, and the byte offset of sx_aln_rx at −272 ps) are now copied or
+decoded one cycle ahead, as the microarchitecture document describes in
+its sections 3, 7 and 8. sx_itr paid 51,412 cells for its copies.
 
-Before the RAM change sx_syn had 373,282 cells (+915 ps as mapped) and
-sx_ilv 353,318 (+907 ps), and sx_enc 571,662 (+532 ps). The worst path that
-starts at a register file in sx_syn is the Horner read-modify-write of
-sx_syn_lane, which arrives at 676 ps as mapped (218 ps of it the macro clock
-to output), with +1,149 ps of slack. In sx_ilv the worst such path has
-+1,260 ps.
-
-The whole design is timed by `syn/sta_top.sh`, which `make synth` runs
-after the units. It builds a structural sx_top with the units as black
-boxes, links the unit netlists under it and runs one OpenSTA pass at the
-slow corner on data pins. The linked run below used unit netlists
-synthesized before the sx_enc change above, before the RAM change and
-before the changes to sx_aln_rx, sx_itr and sx_dat, so every row but u_csr
-and u_aln_tx and its total are stale, and it was not repeated.
-The worst slack per unit instance, taken at the unit's endpoints, is
-listed below. The linked run took 14 minutes and 7.5 GB.
+The whole design is timed by `syn/sta_top.sh`. It builds a structural
+sx_top with the units as black boxes, links the unit netlists under it and
+runs one OpenSTA pass at the slow corner on data pins, with the port
+budgets of `syn/pnr/sx.sdc` at the chip pins. The worst slack per unit
+instance, taken at the unit's endpoints, is listed below. The run took 2
+minutes 38 seconds and 4.0 GB.
 
 | instance | cells | worst slack as mapped (ps) | start point of that path |
 |---|---|---|---|
-| u_enc | 570,264 | −5,661 | inside u_enc |
-| u_rxc.u_dat | 429,228 | −1,054 | inside u_rxc.u_dat |
-| u_rxc.u_itr | 312,054 | −1,021 | inside u_rxc.u_itr |
-| u_aln_rx | 9,780 | −272 | inside u_aln_rx |
-| u_rxc.u_syn | 373,282 | +194 | u_rxc.u_itr (crosses the boundary) |
-| u_rxc.u_ilv | 353,318 | +513 | u_aln_rx (crosses the boundary) |
-| u_csr | 3,080 | +612 | inside u_csr |
+| u_csr | 3,293 | −815 | input penable |
+| u_aln_rx | 10,671 | −437 | a register of u_csr |
+| u_rxc.u_dat | 433,453 | +190 | inside u_rxc.u_dat |
+| u_rxc.u_syn | 48,143 | +207 | u_rxc.u_itr (crosses the boundary) |
+| u_rxc.u_itr | 363,912 | +435 | u_aln_rx (crosses the boundary) |
+| u_rxc.u_ilv | 32,719 | +474 | u_aln_rx (crosses the boundary) |
+| u_enc | 88,372 | +748 | inside u_enc |
 | u_aln_tx | 453 | +1,219 | input sys_tx_valid |
 | top glue (reset synchronizer, ties) | 15 | | |
-| total | 2,051,474 | −5,661 | |
+| total | 981,031 | −815 | |
 
 Units were laid out with `make pnr` (OpenROAD-flow-scripts, WC and BC
-corners, 1,875 ps). The units that passed are listed below, with the worst
-slack after extraction. sx_csr, sx_dat_ptr, sx_itr_sched and sx_enc_mux
-were laid out on the RTL of this tree, and the others on the RTL before its
-last changes, which did not touch them apart from the row-count parameter
-of sx_itr_map and the copies of the sx_aln_rx offset register. The large
-units were laid out as their leaves, and the units and leaves not laid out
-are listed with the reason in `doc/physical.rst`.
+corners, 1,875 ps). Units above about 40,000 cells were laid out as their
+leaves. The units and leaves that passed are listed below, with the worst
+slack after extraction. sx_aln_rx, sx_dat_bank and sx_itr_xq were laid
+out on RTL before their last timing changes (copied or predecoded
+registers) and were not repeated. The units and leaves not laid out are
+listed with the reason in `doc/physical.rst`.
 
 | unit or leaf | cells | WC setup / hold (ps) | BC setup / hold (ps) | nets routed | DRC | make target |
 |---|---|---|---|---|---|---|
 | sx_aln_tx | 1,149 | +1,085 / +20.5 | +1,325 / +26.0 | 1,260 of 1,260 | 0 | `make pnr` |
 | sx_csr | 4,094 | +473 / +16.8 | +822 / +21.4 | 3,925 of 3,925 | 0 | `make pnr` |
+| sx_aln_rx (older RTL) | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
 | sx_dat_ptr | 245 | +809 / +63.1 | +983 / +41.2 | 196 of 196 | 0 | `make pnr` |
+| sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
+| sx_dat_bank (older RTL) | 3,990 and 1 macro | +589 / +58.5 | +1,086 / +15.0 | 3,983 of 3,983 | 0 | `make pnr` |
+| sx_dat_fq | 8,749 | +490 / +44.4 | +1,048 / +34.1 | 8,598 of 8,598 | 0 | `make pnr` |
 | sx_itr_map | 1,023 | +966 / +35.0 | +1,294 / +34.8 | 939 of 939 | 0 | `make pnr` |
 | sx_itr_sched | 1,041 | +939 / +32.2 | +1,248 / +30.7 | 923 of 923 | 0 | `make pnr` |
-| sx_dat_dly | 1,868 and 3 macros | +1,252 / +20.1 | +1,448 / +19.6 | 1,513 of 1,513 | 0 | `make pnr` |
-| sx_enc_mux | 2,702 | +836 / +49.9 | +993 / +30.7 | 3,043 of 3,043 | 0 | `make pnr` |
+| sx_itr_scan | 1,966 | +1,033 / +69.9 | +1,294 / +46.5 | 2,813 of 2,813 | 0 | `make pnr` |
+| sx_itr_adm | 11,699 | +613 / +2.5 | +1,092 / +12.3 | 12,030 of 12,030 | 0 | `make pnr` |
+| sx_itr_xq (older RTL) | 8,104 | +547 / +87.1 | +1,053 / +39.1 | 8,182 of 8,182 | 0 | `make pnr` |
+| sx_syn_lane | 1,867 and 2 macros | +1,056 / +19.7 | +1,220 / +3.9 | 1,768 of 1,768 | 0 | `make pnr` |
 | sx_ilv_wr | 7,067 | +619 / +16.7 | +1,058 / +23.6 | 6,956 of 6,956 | 0 | `make pnr` |
-| sx_aln_rx | 13,323 and 4 macros | +341 / +35.1 | +1,095 / +1.4 | 12,715 of 12,715 | 0 | `make pnr` |
+| sx_enc_mux | 2,702 | +836 / +49.9 | +993 / +30.7 | 3,043 of 3,043 | 0 | `make pnr` |
+## Release
+
+This tree is release 1.0, tagged `v1.0`. Every feature of the requirements
+is in, no data corruption or hang is known, and `make ci` (lint, elab,
+test, formal, coverage and mutants) passes. The sign-off steps outside CI
+are not all met: the linked whole design misses 1,875 ps as mapped on two
+sx_csr paths, layout has not passed for sx_bdc, most of sx_enc and parts
+of sx_ilv, and the gate-level loop test against the model has not run on
+the whole netlist. These and every other gap are listed below with their
+best figures.
+
+## Changelog
+
+### 1.0
+
+* Encode, align and decode end to end at line rate, with D = 4,800 and
+  D_enc = 3,328 for every valid pattern, error load, alignment state and
+  register write.
+* Late superframes on both paths handled at fixed port limits and counted
+  (CNT_SKIPPED, CNT_TX_LATE, ALARM).
+* The 32-word RAMs of the interleaver and syndrome stores are placed in
+  224 fakeregfile_32x46 macros, which took the synthesized design from
+  2.05 M to 0.98 M cells.
+* sx_bdc is split into its locator and position leaves, proved equivalent
+  to the single module with eqy.
+* High-fanout registers of sx_itr, sx_dat and sx_aln_rx are copied or
+  decoded one cycle ahead, so that every unit meets 1,875 ps as mapped.
+* Concurrent SVA twins of the formal properties run in the unit,
+  receive-core and top-level tests.
+* `make gate` links the unit netlists under a structural sx_top and runs
+  the Icarus check from X and the loop test against the model on it.
 
 ## Known issues
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. sx_itr, sx_dat and sx_aln_rx now meet 1,875 ps as mapped, but sx_dat
-   keeps only +190 ps. Its worst path starts at the write-defer flag, which
-   gates the 256-bit write buffer and the buffer request of all 96 banks
-   and spends 829 ps on its own output. The copies of the FIFO write
-   pointer cost sx_itr 51,453 cells as mapped (363,953 against 312,500),
-   because every entry now decodes its own copy. Four copies per FIFO,
-   written by one always block as a replicated vector, gave −1,424 ps with
-   2,212 ps on the output of one copy, which points to Yosys merging them
-   despite the keep attribute, so that variant was not kept. The figures
-   after repair_design count no wire capacitance.
-2. The whole design has not been synthesized flat. The linked run of `make
-   synth` times it from the unit netlists as mapped, so it carries the
-   unbuffered nets of each unit, and it was run on netlists from before the
-   sx_enc change (u_enc −5,661 ps there, +748 ps for sx_enc alone now),
-   before the RAM change and before the changes to sx_aln_rx, sx_itr and
-   sx_dat, so its cell total of 2,051,474 is stale.
-3. Layout has passed for three whole units (sx_aln_tx, sx_csr and
-   sx_aln_rx) and six leaves (sx_dat_ptr, sx_itr_map, sx_itr_sched,
-   sx_dat_dly, sx_enc_mux, sx_ilv_wr). sx_bdc (50,689 cells) was not laid
-   out because it exceeds what this machine can route. sx_ilv_store and
-   sx_syn_lane have been small since their RAMs moved to register files
-   (2,048 and 935 generic cells with 32 and 2 macros) and have not been
-   laid out since. sx_dat_bank was started but has no checked result, and
-   sx_dat_fq, sx_itr_adm, sx_itr_xq, sx_enc_par,
-   sx_ilv_rd, sx_enc_buf and sx_enc_solve were not started. sx_itr_scan
-   failed twice at pin placement (1,048 pins against 980 positions at best),
-   which is recorded as a miss. No leaf of sx_syn and no part of sx_bdc has
-   a layout, and no unit was laid out at a reduced row count, although
-   sx_itr and sx_dat now take one.
+1. Timing of the linked whole design as mapped misses 1,875 ps on two
+   paths: −815 ps from the penable input into sx_csr, through an OR3x1 of
+   the APB decode that spends 1,923 ps on its unbuffered load, and −437 ps
+   from a control register of sx_csr into sx_aln_rx. sx_csr alone meets
+   +633 ps as mapped and passed layout with the same port budgets at +473
+   ps, but neither path is closed in the RTL. sx_dat keeps only +190 ps as
+   mapped. Its worst path starts at the write-defer flag, which gates the
+   256-bit write buffer and the buffer request of all 96 banks and spends
+   829 ps on its own output. The copies of the FIFO write pointer cost
+   sx_itr about 51,000 cells, because every entry decodes its own copy. The
+   figures after repair_design count no wire capacitance.
+2. The whole design has not been synthesized flat. It is timed by linking
+   the unit netlists as mapped (`syn/sta_top.sh`), so it carries the
+   unbuffered nets of each unit and no placement.
+3. Layout has passed for sx_aln_tx, sx_csr and sx_aln_rx whole and for
+   twelve leaves (`doc/physical.rst`), three of them (sx_aln_rx,
+   sx_dat_bank, sx_itr_xq) on RTL before their last timing changes.
+   Neither leaf of sx_bdc has a layout: sx_bdc_loc (24,777 cells) was
+   killed for memory once and stopped for time once in detailed routing,
+   and sx_bdc_pos (45,338 cells) was stopped for time there, after global
+   routing at +738 ps and +524 ps of WC setup slack. sx_ilv_store stopped at the clock tree stage: the flow's
+   limit on hold buffers was reached after 1,473 buffers, with −71 ps of
+   hold slack left at the data pins of its 32 register files (BC). sx_ilv_rd
+   was killed for memory in detailed routing. sx_enc_par, sx_enc_buf and
+   sx_enc_solve were not run, so sx_enc has only its mux laid out and
+   sx_ilv only its writer. No whole sx_syn, sx_ilv or sx_enc layout was
+   tried, although all three are now below 100,000 cells, and no unit was
+   laid out at a reduced row count. sx_itr_adm keeps +2.5 ps of hold slack
+   at WC and sx_syn_lane +3.9 ps at BC.
 4. sx_aln_rx keeps only +1.4 ps of hold slack at BC after layout. A unit
    layout assumes a fifth of the period at each port, and the sum across a
    boundary is checked only by the linked run on netlists as mapped. The
@@ -371,6 +394,7 @@ The items below are open. Each is a known gap, not a passing check.
     and sx_ilv are Yosys-specific.
 15. The register files are characterized with 50 ps of hold at BC, and the
     224 that hold the syndrome and interleaver RAMs have about 9,900 driven
-    input pins, none of which has been through layout. Their Liberty does
-    not state the read of a word written at the same edge, which the
-    models and the wrapper test take as the old word.
+    input pins. In sx_ilv_store this hold could not be repaired within the
+    flow's buffer limit (item 3). Their Liberty does not state the read of
+    a word written at the same edge, which the models and the wrapper test
+    take as the old word.
