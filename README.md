@@ -157,7 +157,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | sx_enc late superframes (the 2,000-cycle pause, spans of SX_TX_LATE_SPAN and one above, FEC off) | 1 run, 12 superframes, 4 late, passed | `test-enc-late` |
 | aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
 | aligner and register block leave reset with every output known (Icarus, from X) | passed | `test-xprop` |
-| sx_top leaves reset with every control output known and answers the first APB read and write after reset as specified, Icarus from X with the platform cell models, the glue and one group of unit netlists per run, other units RTL | passed for each of the four groups (sx_csr, sx_aln_rx and sx_aln_tx, sx_enc, sx_itr and sx_syn, sx_ilv and sx_dat), 45 checks over 46 edges each, never the whole netlist in one run (outside CI) | `make gate-xprop-groups` |
+| the whole sx_top netlist of this tree (980,630 cells and 393 macros, linked from the unit netlists) leaves reset with every control output known and answers the first APB read and write after reset as specified, Icarus from X with the platform cell models | passed, 45 checks over 46 edges, compile 3 min 52 s at 10.4 GB, run 1 min 24 s (outside CI) | `make gate-xprop` |
 | top-level loop test with the glue, sx_csr, sx_aln_rx and sx_aln_tx netlists, other units RTL, 4 superframes, 2 at BER 1e-3 | passed, 13,258 words each way equal to the model, every counter and ALARM equal (outside CI) | `make gate-sim GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx"` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
@@ -337,21 +337,17 @@ The items below are open. Each is a known gap, not a passing check.
    boundary is checked only by the linked run on netlists as mapped. The
    false path from rst_n also drops the recovery and removal checks of the
    asynchronous reset.
-5. Gate-level simulation has run on part of the netlist only. `make
-   gate-netlist` links the whole sx_top netlist of this tree (2,053,354
-   cells and 169 macros) from the unit netlists. The Icarus check from X
-   passed on the glue with each of four groups of unit netlists, the
-   other units RTL (`gate-xprop-groups`), so every unit netlist was
-   checked from X but never all together. The Verilator loop test against
-   the model (`gate-sim`) passed only with the glue, sx_csr, sx_aln_rx and
-   sx_aln_tx as netlists. Neither check has run on the whole netlist, which
-   does not fit in the memory of this machine. Icarus passed 11.7 GB while
-   compiling 1.6 million cells and was stopped, and Verilator spent 36
-   minutes at 5.7 GB on the sx_enc netlist alone without writing its model
-   and was stopped. The sx_enc, sx_ilv, sx_syn, sx_itr and sx_dat netlists
-   have therefore not been simulated against the model. The bound
-   checkers other than sx_top_chk cannot bind to a netlist and are left
-   out of the gate-level build (`dv/gate/README.rst`).
+5. The gate-level loop test against the model (`gate-sim`) has not run on
+   the whole netlist. It passed with the glue, sx_csr, sx_aln_rx and
+   sx_aln_tx as netlists and the other units RTL. Verilator spent 36
+   minutes at 5.7 GB on the sx_enc netlist of 571,662 cells (before the RAM
+   change) without writing its model and was stopped, and the whole
+   netlist of this tree, mostly sx_itr and sx_dat, is 980,630 cells. The
+   sx_enc, sx_ilv, sx_syn, sx_itr and sx_dat netlists have therefore not
+   been simulated against the model, only checked from X. The bound
+   checkers other than sx_top_chk
+   cannot bind to a netlist and are left out of the gate-level build
+   (`dv/gate/README.rst`).
 6. The formal proofs cover the correction FIFO, the flip queue with its
    bank, admission, the syndrome bypass of one sx_syn lane at 32 rows and
    the delay line, at the reduced sizes argued in `formal/README.rst`. The
