@@ -386,8 +386,11 @@ The items below are open. Each is a known gap, not a passing check.
     separate Python version of the decoding rule.
 13. The model's counters are compared with the design's at the end of each
     test only, because the model adds them when a superframe is decided.
-14. The `(* keep *)` attributes that hold register copies apart in sx_syn
-    and sx_ilv are Yosys-specific.
+14. The `(* keep *)` attributes that hold register copies apart in sx_syn,
+    sx_ilv, sx_itr, sx_dat and sx_aln_rx are Yosys-specific. In sx_dat and
+    sx_aln_rx the copies are one replicated vector in one always block,
+    which held apart in sx_aln_rx by a named run and in sx_dat only by its
+    slack. The same form merged in an sx_itr trial.
 15. The register files are characterized with 50 ps of hold at BC, and the
     224 that hold the syndrome and interleaver RAMs have about 9,900 driven
     input pins. In sx_ilv_store this hold could not be repaired within the
