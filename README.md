@@ -158,7 +158,7 @@ Other checks, all in `make test` unless stated otherwise, are listed here.
 | aligners and registers | 46 and 13 passed | `test-aln`, `test-csr` |
 | aligner and register block leave reset with every output known (Icarus, from X) | passed | `test-xprop` |
 | the whole sx_top netlist of this tree (980,630 cells and 393 macros, linked from the unit netlists) leaves reset with every control output known and answers the first APB read and write after reset as specified, Icarus from X with the platform cell models | passed, 45 checks over 46 edges, compile 3 min 52 s at 10.4 GB, run 1 min 24 s (outside CI) | `make gate-xprop` |
-| top-level loop test with the glue, sx_csr, sx_aln_rx and sx_aln_tx netlists, other units RTL, 4 superframes, 2 at BER 1e-3 | passed, 13,258 words each way equal to the model, every counter and ALARM equal (outside CI) | `make gate-sim GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx"` |
+| top-level loop test with the glue, sx_csr, sx_aln_rx, sx_aln_tx, sx_enc, sx_ilv and sx_syn netlists of this tree (183,666 cells), sx_itr and sx_dat RTL, 4 superframes at BER 1e-3 | passed, 13,258 words each way equal to the model, every counter and ALARM equal, 2,194 channel bit errors and 0 residual, build 9 min 53 s at 4.1 GB (outside CI) | `make gate-sim GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx sx_enc sx_ilv sx_syn"` |
 | transmit path and receive aligner against the model | 73 passed | `test-xchk` |
 | receive core against the model (BER, bursts, bank, miscorrection, flush and restart, fill columns, reset, gaps) | every test passed | `tb-rxc-*` |
 | syndrome invariant at every half-iteration boundary, each admitted correction applied exactly once to data and both syndromes and a refused one to none, output valid equal to input valid delayed by D and D_enc, no flip outside the live words of its superframe | bound SVA, held in every receive-core and top-level test, each shown to fire on a planted fault (`dv/checkers/README.rst`) | `tb-rxc-*`, `tb-top-*` |
@@ -274,8 +274,8 @@ is in, no data corruption or hang is known, and `make ci` (lint, elab,
 test, formal, coverage and mutants) passes. The sign-off steps outside CI
 are not all met: the linked whole design misses 1,875 ps as mapped on two
 sx_csr paths, layout has not passed for sx_bdc, most of sx_enc and parts
-of sx_ilv, and the gate-level loop test against the model has not run on
-the whole netlist. These and every other gap are listed below with their
+of sx_ilv, and the gate-level loop test against the model has run with
+every unit but sx_itr and sx_dat as netlists, not on the whole netlist. These and every other gap are listed below with their
 best figures.
 
 ## Changelog
@@ -338,16 +338,14 @@ The items below are open. Each is a known gap, not a passing check.
    false path from rst_n also drops the recovery and removal checks of the
    asynchronous reset.
 5. The gate-level loop test against the model (`gate-sim`) has not run on
-   the whole netlist. It passed with the glue, sx_csr, sx_aln_rx and
-   sx_aln_tx as netlists and the other units RTL. Verilator spent 36
-   minutes at 5.7 GB on the sx_enc netlist of 571,662 cells (before the RAM
-   change) without writing its model and was stopped, and the whole
-   netlist of this tree, mostly sx_itr and sx_dat, is 980,630 cells. The
-   sx_enc, sx_ilv, sx_syn, sx_itr and sx_dat netlists have therefore not
-   been simulated against the model, only checked from X. The bound
-   checkers other than sx_top_chk
-   cannot bind to a netlist and are left out of the gate-level build
-   (`dv/gate/README.rst`).
+   the whole netlist. It passed with every unit but sx_itr and sx_dat as
+   netlists (183,666 cells), those two as RTL. The whole netlist of this
+   tree is 980,630 cells, 797,365 of them in sx_itr and sx_dat, and its
+   Verilator build was not tried here, because the partial build took 10
+   minutes and 4.1 GB for a fifth of the cells. The sx_itr and sx_dat
+   netlists have therefore been checked from X only, not against the
+   model. The bound checkers other than sx_top_chk cannot bind to a netlist
+   and are left out of the gate-level build (`dv/gate/README.rst`).
 6. The formal proofs cover the correction FIFO, the flip queue with its
    bank, admission, the syndrome bypass of one sx_syn lane at 32 rows and
    the delay line, at the reduced sizes argued in `formal/README.rst`. The
