@@ -116,26 +116,26 @@ after extraction, area is the placed cell area including macros,
 utilization is the final one of the core, and time and memory are the
 wall-clock time and the peak of the whole flow on a shared machine.
 
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
-Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem  RTL
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
+Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem   RTL
                               (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
-sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5  final
-sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0  final
-sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6  older
-sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1  final
-sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2  final
-sx_dat_bank   3,990   1       1,866   31.4   589     58.5   1,086   15.0   3,983   0    16.9   3.0  older
-sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8  final
-sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5  final
-sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3  final
-sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4  final
-sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1  final
-sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3  older
-sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8  final
-sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9  final
-sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4  final
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ===  =====
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
+sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5   final
+sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0   final
+sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6   older
+sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1   final
+sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2   final
+sx_dat_bank   3,990   1       1,866   31.4   589     58.5   1,086   15.0   3,983   0    16.9   3.0   older
+sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8   final
+sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5   final
+sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   final
+sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4   final
+sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   final
+sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3   older
+sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8   final
+sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9   final
+sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4   final
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
 
 Nets routed counts signal nets with at least two pins, and in every row
 it equals the number of such nets. The cell counts include the buffers,
