@@ -95,8 +95,8 @@ structural checks) and `test` (every unit and top-level test), then
 `formal` (SymbiYosys proofs, `formal/README.rst`), `coverage` (line, branch
 and cover-point coverage, `dv/coverage/README.rst`) and `mutants`
 (`dv/mutants/README.rst`). From a clean clone with an empty HOME, `.ci/run`
-took 44 minutes on 8 cores for this tree, with two layouts and a synthesis
-running on the same machine. The tools are Verilator 5.052 with
+took 37 minutes on 8 cores for this tree on an otherwise idle machine, and
+44 minutes with two layouts and a synthesis beside it. The tools are Verilator 5.052 with
 verilator_coverage, Yosys with read_slang, SymbiYosys with bitwuzla and
 abc, eqy, slang, Icarus Verilog, gcc and Python 3.
 
