@@ -351,6 +351,12 @@ register still holds the same bit. Decoded from the bit register itself,
 the mask put 266 loads on each bit. These were the paths of −1,054 ps and
 −949 ps as mapped.
 
+Each bank registers its own request for the write buffer from its read-out
+and write hits a cycle ahead, and the buffer word is loaded under eight
+copies of the defer flag, one for each group of twelve banks. A single flag
+gated the buffer request of all 96 banks and the 256 enables of the buffer
+word, and spent 829 ps on its own output as mapped.
+
 9 sx_enc
 ========
 

@@ -185,28 +185,39 @@ module sx_dat #(
   // Write buffer
   // ===========================================================================
 
-  reg                dat_wr_defer_q1;
-  reg  [MACRO_W-1:0] dat_wr_macro_q1;
-  reg  [  ROW_W-1:0] dat_wr_row_q1;
-  reg  [ WORD_W-1:0] dat_wr_data_q1;
-  reg  [ WORD_W-1:0] dat_wb_data_q2;
+  localparam GROUP_BITS = WORD_W / GROUPS;
 
-  wire               dat_wr_conflict;
+  wire [MACROS-1:0] dat_bk_rdout_req;
+  wire [MACROS-1:0] dat_bk_wr_hit;
+  wire              dat_wr_conflict;
+
+  reg  [MACROS-1:0] dat_bk_buffer_req_q1;
+  reg  [ ROW_W-1:0] dat_wr_row_q1;
+  reg  [WORD_W-1:0] dat_wr_data_q1;
+  reg  [WORD_W-1:0] dat_wb_data_q2;
 
   // A word whose macro is being read out is written one cycle later from the
   // buffer. Consecutive words alternate macros, so the buffered word never
   // meets the next read-out and one entry is enough.
+  genvar gen_hit;
+  generate
+    for (gen_hit = 0; gen_hit < MACROS; gen_hit = gen_hit + 1) begin : g_hit
+      assign dat_bk_rdout_req[gen_hit] = dat_rd_valid_q0 && (dat_rd_macro == gen_hit);
+      assign dat_bk_wr_hit[gen_hit]    = dat_in_valid_q0 && (dat_wr_macro == gen_hit);
+    end
+  endgenerate
+
   assign dat_wr_conflict = dat_in_valid_q0 && dat_rd_valid_q0 && (dat_wr_macro == dat_rd_macro);
 
+  // Every bank registers its own buffer request from its two hits, so no
+  // single flag reaches all 96 banks.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dat_wr_defer_q1 <= 1'b0;
-      dat_wr_macro_q1 <= {MACRO_W{1'b0}};
-      dat_wr_row_q1   <= {ROW_W{1'b0}};
+      dat_bk_buffer_req_q1 <= {MACROS{1'b0}};
+      dat_wr_row_q1        <= {ROW_W{1'b0}};
     end else begin
-      dat_wr_defer_q1 <= dat_wr_conflict;
-      dat_wr_macro_q1 <= dat_wr_macro;
-      dat_wr_row_q1   <= dat_wr_row;
+      dat_bk_buffer_req_q1 <= dat_bk_wr_hit & dat_bk_rdout_req;
+      dat_wr_row_q1        <= dat_wr_row;
     end
   end
 
@@ -214,10 +225,31 @@ module sx_dat #(
     if (dat_in_valid_q0) begin
       dat_wr_data_q1 <= dat_in_data_q0;
     end
-    if (dat_wr_defer_q1) begin
-      dat_wb_data_q2 <= dat_wr_data_q1;
-    end
   end
+
+  // Buffer word load, one defer flag per bank group
+  genvar gen_group;
+  generate
+    for (gen_group = 0; gen_group < GROUPS; gen_group = gen_group + 1) begin : g_defer
+      reg dat_wr_defer_q1;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dat_wr_defer_q1 <= 1'b0;
+        end else begin
+          dat_wr_defer_q1 <= dat_wr_conflict;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (dat_wr_defer_q1) begin
+          dat_wb_data_q2[gen_group*GROUP_BITS+:GROUP_BITS] <=
+              dat_wr_data_q1[gen_group*GROUP_BITS+:GROUP_BITS];
+        end
+      end
+    end
+  endgenerate
 
   // ===========================================================================
   // Flip lanes
@@ -419,12 +451,12 @@ module sx_dat #(
       ) u_bank (
           .clk             (clk),
           .rst_n           (rst_n),
-          .bank_rdout_req  (dat_rd_valid_q0 && (dat_rd_macro == gen_bank)),
+          .bank_rdout_req  (dat_bk_rdout_req[gen_bank]),
           .bank_rdout_row  (dat_rd_row),
-          .bank_direct_req (dat_in_valid_q0 && !dat_wr_conflict && (dat_wr_macro == gen_bank)),
+          .bank_direct_req (dat_bk_wr_hit[gen_bank] && !dat_bk_rdout_req[gen_bank]),
           .bank_direct_row (dat_wr_row),
           .bank_direct_data(dat_wr_data_q1),
-          .bank_buffer_req (dat_wr_defer_q1 && (dat_wr_macro_q1 == gen_bank)),
+          .bank_buffer_req (dat_bk_buffer_req_q1[gen_bank]),
           .bank_buffer_row (dat_wr_row_q1),
           .bank_buffer_data(dat_wb_data_q2),
           .bank_flip_req   (dat_bk_flip_req[gen_bank]),

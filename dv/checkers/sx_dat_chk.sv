@@ -144,8 +144,7 @@ module sx_dat_chk #(
     input logic             sys_rx_sof,
     input logic             dat_rd_valid_q0,
     input logic [     12:0] dat_rd_addr,
-    input logic             dat_wr_defer_q1,
-    input logic [      6:0] dat_wr_macro_q1,
+    input logic [     95:0] dat_bk_buffer_req_q1,
     input logic [      5:0] dat_wr_row_q1,
     input logic [   NF-1:0] itr_flip_valid,
     input logic [NF*11-1:0] itr_flip_word,
@@ -223,8 +222,8 @@ module sx_dat_chk #(
   // later, which is why the buffer has no read forwarding.
   a_buffer_not_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !(dat_rd_valid_q0 && dat_wr_defer_q1 &&
-                     ({dat_rd_addr[12:7], dat_rd_addr[0]} == dat_wr_macro_q1) &&
+                   !(dat_rd_valid_q0 &&
+                     dat_bk_buffer_req_q1[{dat_rd_addr[12:7], dat_rd_addr[0]}] &&
                      (dat_rd_addr[6:1] == dat_wr_row_q1)))
   else begin
     sx_dat_chk_pkg::failures++;
@@ -424,28 +423,27 @@ endmodule
 bind sx_dat sx_dat_chk #(
     .NF(NF)
 ) u_sx_dat_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .aln_rx_valid   (aln_rx_valid),
-    .aln_rx_sof     (aln_rx_sof),
-    .sys_rx_valid   (sys_rx_valid),
-    .sys_rx_sof     (sys_rx_sof),
-    .dat_rd_valid_q0(dat_rd_valid_q0),
-    .dat_rd_addr    (dat_rd_addr),
-    .dat_wr_defer_q1(dat_wr_defer_q1),
-    .dat_wr_macro_q1(dat_wr_macro_q1),
-    .dat_wr_row_q1  (dat_wr_row_q1),
-    .itr_flip_valid (itr_flip_valid),
-    .itr_flip_word  (itr_flip_word),
-    .dat_fq_level   (dat_fq_level),
-    .dat_done_valid (dat_done_valid),
-    .dat_sf_start   (dat_sf_start),
-    .dat_sf_base    (dat_sf_base),
-    .dat_wr_addr    (dat_wr_addr),
-    .itr_flip_base  (itr_flip_base),
-    .dat_fq_rd_req  (dat_fq_rd_req),
-    .dat_fq_rd_pair (dat_fq_rd_pair),
-    .dat_fq_rd_row  (dat_fq_rd_row)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .aln_rx_valid        (aln_rx_valid),
+    .aln_rx_sof          (aln_rx_sof),
+    .sys_rx_valid        (sys_rx_valid),
+    .sys_rx_sof          (sys_rx_sof),
+    .dat_rd_valid_q0     (dat_rd_valid_q0),
+    .dat_rd_addr         (dat_rd_addr),
+    .dat_bk_buffer_req_q1(dat_bk_buffer_req_q1),
+    .dat_wr_row_q1       (dat_wr_row_q1),
+    .itr_flip_valid      (itr_flip_valid),
+    .itr_flip_word       (itr_flip_word),
+    .dat_fq_level        (dat_fq_level),
+    .dat_done_valid      (dat_done_valid),
+    .dat_sf_start        (dat_sf_start),
+    .dat_sf_base         (dat_sf_base),
+    .dat_wr_addr         (dat_wr_addr),
+    .itr_flip_base       (itr_flip_base),
+    .dat_fq_rd_req       (dat_fq_rd_req),
+    .dat_fq_rd_pair      (dat_fq_rd_pair),
+    .dat_fq_rd_row       (dat_fq_rd_row)
 );
 
 bind sx_dat_fq sx_dat_fq_chk u_sx_dat_fq_chk (

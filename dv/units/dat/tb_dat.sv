@@ -431,7 +431,7 @@ module tb_dat;
   // Edge counter since the last reset release
   always @(posedge clk) begin
     if (rst_n && cmd_started) edge_count++;
-    if (rst_n && u_dut.dat_wr_defer_q1) writes_deferred++;
+    if (rst_n && u_dut.dat_bk_buffer_req_q1 != '0) writes_deferred++;
   end
 
   // Outputs of the last edge are checked, then inputs for the next edge set
