@@ -54,7 +54,7 @@ pwrite         in   1      APB write
 paddr          in   12     APB byte address
 pwdata         in   32     APB write data
 prdata         out  32     APB read data
-pready         out  1      APB ready, high except during reset
+pready         out  1      APB ready, high in the second cycle of each access phase
 pslverr        out  1      APB error, on unmapped addresses
 =============  ===  =====  =========================================================
 
@@ -136,8 +136,10 @@ rst_n clears every control register, counter and delay line at once. Its
 release passes through a synchronizer of SX_RST_SYNC_DEPTH = 2 stages. When
 rst_n is sampled high at edge E0, the first edge at which any input is
 accepted is E0 + 2 (the end of reset). Inputs sampled before the end of
-reset are ignored, APB transfers are not accepted before it, and the
-outputs hold valid low and prdata zero. Output valid equals input valid
+reset are ignored, and the outputs hold valid low, pready low and prdata
+zero. An APB access phase counts from the end of reset on, so the first
+transfer completes at E0 + 3. A transfer whose access phase starts in reset
+is held by pready low and completes at E0 + 3. Output valid equals input valid
 delayed by D (or D_enc) for every input accepted from the end of reset on.
 Memory contents are never read before they are written again after reset.
 The block has one clock and one reset domain.
@@ -321,14 +323,24 @@ when its flip was applied, so a bit flipped twice counts twice.
 
 The outcome of requests that meet in one cycle is fixed as follows.
 
+* An APB transfer has one wait state. pready is low at the first edge of
+  the access phase (psel and penable high) and high at the second, at
+  which the transfer completes. paddr, pwrite and pwdata must be held until
+  then, as APB requires. A write takes effect at its completion edge, and
+  the first edge of the access phase changes no register. Read data and
+  pslverr are those of the completion edge.
 * CTRL is captured once for each superframe. RX_BYPASS is sampled at
   edge n+3 and TX_FEC_EN at edge n+1, where n is the edge at which the
   first word of the superframe is sampled on line_rx or sys_tx. A write
-  that completes at the sampling edge is not seen by that superframe.
+  that completes at the sampling edge is not seen by that superframe, and
+  one that completes an edge earlier is. Because of the wait state, the
+  first access edge of a write that a superframe sees is at least two
+  edges before its sampling edge.
 * Counter events are registered before they are added, so an event seen
-  at edge E is added at edge E+1. A read at edge E+1 returns the value
-  without it, and a clearing write at edge E+1 leaves the counter holding
-  it.
-* An ALARM write that clears a bit in the cycle the bit is set leaves it set.
-* An APB transfer is accepted in its access phase (psel and penable high),
-  and read data are those of that edge.
+  at edge E is added at edge E+1. A read that completes at edge E+1
+  returns the value without it, and a clearing write that completes at
+  edge E+1 leaves the counter holding it. An event seen at the first edge
+  of the access phase of that write is therefore kept, and one seen at
+  its completion edge is added after the clear.
+* An ALARM write that completes at the edge at which a bit is set leaves
+  that bit set.

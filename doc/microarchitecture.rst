@@ -412,6 +412,12 @@ RX_BYPASS, sx_enc for TX_FEC_EN), so the captured word travels with the
 superframe. The receive aligner keeps a 510 by 32 search history in
 sx_ram_2p, one entry for each word slot of the frame period.
 
+The APB decode is registered at the first edge of the access phase, so
+psel, penable, pwrite and paddr reach only a small decode into flops, and
+the transfer completes at the second edge with pready high. Every write
+strobe and the read select come from those flops. In the linked timing run
+before this change, penable missed the clock by 815 ps through the decode.
+
 11 RAM wrappers
 ===============
 

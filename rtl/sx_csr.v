@@ -109,18 +109,39 @@ module sx_csr #(
   // APB decode
   // ---------------------------------------------------------------------------
 
-  // The synchronized reset gates the APB outputs, so no transfer completes
-  // while the block is in reset and the first edge after release accepts one.
-  wire               csr_access;
-  wire               csr_write;
-  wire               csr_read;
-  wire [INDEX_W-1:0] csr_index;
-  reg                csr_mapped;
+  // The bus pins reach only this decode, which is registered at the first
+  // edge of the access phase. The transfer completes at the second edge,
+  // when pready is high, so every strobe below comes from a flop. The master
+  // holds paddr, pwrite and pwdata through the wait state, as APB requires.
+  localparam WRITE_REGS = 14;
+  localparam SEL_CTRL = 0;
+  localparam SEL_LOF_FRAMES = 1;
+  localparam SEL_ALARM = 2;
+  localparam SEL_CNT_H_ONES = 3;
+  localparam SEL_CNT_H_ZEROS = 4;
+  localparam SEL_CNT_S_ONES = 5;
+  localparam SEL_CNT_S_ZEROS = 6;
+  localparam SEL_CNT_H_UNCORR = 7;
+  localparam SEL_CNT_S_UNCORR = 8;
+  localparam SEL_CNT_DROPPED = 9;
+  localparam SEL_CNT_SKIPPED = 10;
+  localparam SEL_CNT_FLUSHED = 11;
+  localparam SEL_CNT_DECODED = 12;
+  localparam SEL_CNT_TX_LATE = 13;
 
-  assign csr_access = psel && penable && rst_n;
-  assign csr_write  = csr_access && pwrite;
-  assign csr_read   = csr_access && !pwrite;
-  assign csr_index  = paddr[ADDR_W-1:2];
+  wire                  csr_first;
+  wire [   INDEX_W-1:0] csr_index;
+  reg                   csr_mapped;
+  reg  [WRITE_REGS-1:0] csr_write_sel;
+
+  reg                   csr_ready_q;
+  reg                   csr_read_q;
+  reg                   csr_error_q;
+  reg  [   INDEX_W-1:0] csr_index_q;
+  reg  [WRITE_REGS-1:0] csr_write_q;
+
+  assign csr_first = psel && penable && !csr_ready_q;
+  assign csr_index = paddr[ADDR_W-1:2];
 
   always @* begin
     case (csr_index)
@@ -135,6 +156,43 @@ module sx_csr #(
     endcase
   end
 
+  always @* begin
+    csr_write_sel                   = {WRITE_REGS{1'b0}};
+    csr_write_sel[SEL_CTRL]         = (csr_index == REG_CTRL);
+    csr_write_sel[SEL_LOF_FRAMES]   = (csr_index == REG_LOF_FRAMES);
+    csr_write_sel[SEL_ALARM]        = (csr_index == REG_ALARM);
+    csr_write_sel[SEL_CNT_H_ONES]   = (csr_index == REG_CNT_H_ONES);
+    csr_write_sel[SEL_CNT_H_ZEROS]  = (csr_index == REG_CNT_H_ZEROS);
+    csr_write_sel[SEL_CNT_S_ONES]   = (csr_index == REG_CNT_S_ONES);
+    csr_write_sel[SEL_CNT_S_ZEROS]  = (csr_index == REG_CNT_S_ZEROS);
+    csr_write_sel[SEL_CNT_H_UNCORR] = (csr_index == REG_CNT_H_UNCORR);
+    csr_write_sel[SEL_CNT_S_UNCORR] = (csr_index == REG_CNT_S_UNCORR);
+    csr_write_sel[SEL_CNT_DROPPED]  = (csr_index == REG_CNT_DROPPED);
+    csr_write_sel[SEL_CNT_SKIPPED]  = (csr_index == REG_CNT_SKIPPED);
+    csr_write_sel[SEL_CNT_FLUSHED]  = (csr_index == REG_CNT_FLUSHED);
+    csr_write_sel[SEL_CNT_DECODED]  = (csr_index == REG_CNT_DECODED);
+    csr_write_sel[SEL_CNT_TX_LATE]  = (csr_index == REG_CNT_TX_LATE);
+  end
+
+  // Strobes are high only in the second cycle of the access phase
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ready_q <= 1'b0;
+      csr_read_q  <= 1'b0;
+      csr_error_q <= 1'b0;
+      csr_index_q <= {INDEX_W{1'b0}};
+      csr_write_q <= {WRITE_REGS{1'b0}};
+    end else begin
+      csr_ready_q <= csr_first;
+      csr_read_q  <= csr_first && !pwrite && csr_mapped;
+      csr_error_q <= csr_first && !csr_mapped;
+      if (csr_first) begin
+        csr_index_q <= csr_index;
+      end
+      csr_write_q <= (csr_first && pwrite && csr_mapped) ? csr_write_sel : {WRITE_REGS{1'b0}};
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
@@ -146,11 +204,11 @@ module sx_csr #(
     if (!rst_n) begin
       csr_ctrl_q       <= CTRL_RESET;
       csr_lof_frames_q <= LOF_FRAMES_RESET;
-    end else if (csr_write && csr_mapped) begin
-      if (csr_index == REG_CTRL) begin
+    end else begin
+      if (csr_write_q[SEL_CTRL]) begin
         csr_ctrl_q <= pwdata[CTRL_W-1:0];
       end
-      if (csr_index == REG_LOF_FRAMES) begin
+      if (csr_write_q[SEL_LOF_FRAMES]) begin
         csr_lof_frames_q <= pwdata[LOF_W-1:0];
       end
     end
@@ -195,8 +253,7 @@ module sx_csr #(
       ((itr_uncorr_h != {UNCORR_W{1'b0}}) || (itr_uncorr_s != {UNCORR_W{1'b0}}));
   assign csr_alarm_set[ALARM_TX_LATE] = enc_tx_late;
 
-  assign csr_alarm_clear = (csr_write && csr_mapped && (csr_index == REG_ALARM)) ?
-      pwdata[ALARM_W-1:0] : {ALARM_W{1'b0}};
+  assign csr_alarm_clear = pwdata[ALARM_W-1:0] & {ALARM_W{csr_write_q[SEL_ALARM]}};
 
   // set wins over clear
   always @(posedge clk or negedge rst_n) begin
@@ -217,7 +274,6 @@ module sx_csr #(
   wire [   LANES-1:0] csr_flip_s_zeros;
   wire [UNCORR_W-1:0] csr_uncorr_h;
   wire [UNCORR_W-1:0] csr_uncorr_s;
-  wire                csr_clear_any;
 
   wire [  DATA_W-1:0] csr_cnt_h_ones;
   wire [  DATA_W-1:0] csr_cnt_h_zeros;
@@ -237,7 +293,6 @@ module sx_csr #(
   assign csr_flip_s_zeros = dat_done_valid & dat_done_code & ~dat_done_old;
   assign csr_uncorr_h = itr_scan_valid ? itr_uncorr_h : {UNCORR_W{1'b0}};
   assign csr_uncorr_s = itr_scan_valid ? itr_uncorr_s : {UNCORR_W{1'b0}};
-  assign csr_clear_any = csr_write && csr_mapped;
 
   sx_csr_cnt #(
       .INC_W(LANE_CNT_W)
@@ -245,7 +300,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(popcount_lanes(csr_flip_h_ones)),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_H_ONES)),
+      .cnt_clear    (csr_write_q[SEL_CNT_H_ONES]),
       .cnt_value    (csr_cnt_h_ones)
   );
 
@@ -255,7 +310,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(popcount_lanes(csr_flip_h_zeros)),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_H_ZEROS)),
+      .cnt_clear    (csr_write_q[SEL_CNT_H_ZEROS]),
       .cnt_value    (csr_cnt_h_zeros)
   );
 
@@ -265,7 +320,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(popcount_lanes(csr_flip_s_ones)),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_S_ONES)),
+      .cnt_clear    (csr_write_q[SEL_CNT_S_ONES]),
       .cnt_value    (csr_cnt_s_ones)
   );
 
@@ -275,7 +330,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(popcount_lanes(csr_flip_s_zeros)),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_S_ZEROS)),
+      .cnt_clear    (csr_write_q[SEL_CNT_S_ZEROS]),
       .cnt_value    (csr_cnt_s_zeros)
   );
 
@@ -285,7 +340,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(csr_uncorr_h),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_H_UNCORR)),
+      .cnt_clear    (csr_write_q[SEL_CNT_H_UNCORR]),
       .cnt_value    (csr_cnt_h_uncorr)
   );
 
@@ -295,7 +350,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(csr_uncorr_s),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_S_UNCORR)),
+      .cnt_clear    (csr_write_q[SEL_CNT_S_UNCORR]),
       .cnt_value    (csr_cnt_s_uncorr)
   );
 
@@ -305,7 +360,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(itr_drop_cnt),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_DROPPED)),
+      .cnt_clear    (csr_write_q[SEL_CNT_DROPPED]),
       .cnt_value    (csr_cnt_dropped)
   );
 
@@ -315,7 +370,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(itr_skip),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_SKIPPED)),
+      .cnt_clear    (csr_write_q[SEL_CNT_SKIPPED]),
       .cnt_value    (csr_cnt_skipped)
   );
 
@@ -325,7 +380,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(itr_flushed),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_FLUSHED)),
+      .cnt_clear    (csr_write_q[SEL_CNT_FLUSHED]),
       .cnt_value    (csr_cnt_flushed)
   );
 
@@ -335,7 +390,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(itr_decoded),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_DECODED)),
+      .cnt_clear    (csr_write_q[SEL_CNT_DECODED]),
       .cnt_value    (csr_cnt_decoded)
   );
 
@@ -345,7 +400,7 @@ module sx_csr #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cnt_increment(enc_tx_late),
-      .cnt_clear    (csr_clear_any && (csr_index == REG_CNT_TX_LATE)),
+      .cnt_clear    (csr_write_q[SEL_CNT_TX_LATE]),
       .cnt_value    (csr_cnt_tx_late)
   );
 
@@ -359,7 +414,7 @@ module sx_csr #(
   reg [DATA_W-1:0] csr_rdata;
 
   always @* begin
-    case (csr_index)
+    case (csr_index_q)
       REG_ID: csr_rdata = ID_VALUE;
       REG_CONFIG: csr_rdata = {24'd0, CONFIG_DEC_ENGINES, CONFIG_ITERATIONS};
       REG_CTRL: csr_rdata = {30'd0, csr_ctrl_q};
@@ -381,8 +436,8 @@ module sx_csr #(
     endcase
   end
 
-  assign prdata  = (csr_read && csr_mapped) ? csr_rdata : {DATA_W{1'b0}};
-  assign pready  = rst_n;
-  assign pslverr = csr_access && !csr_mapped;
+  assign prdata  = csr_rdata & {DATA_W{csr_read_q}};
+  assign pready  = csr_ready_q;
+  assign pslverr = csr_error_q;
 
 endmodule

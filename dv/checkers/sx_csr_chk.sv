@@ -31,7 +31,7 @@ module sx_csr_chk #(
 
   a_setup_before_access :
   assert property (@(posedge clk) disable iff (!rst_n) (psel && penable) |-> $past(
-      psel && !penable
+      psel && (!penable || !pready)
   ));
 
   a_access_stable :
@@ -43,14 +43,22 @@ module sx_csr_chk #(
       pwdata
   )));
 
-  a_ready_out_of_reset :
-  assert property (@(posedge clk) rst_n |-> pready);
+  // One wait state: pready is low in the first cycle of the access phase
+  // and high in the second, when the transfer completes.
+  a_ready_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && penable && !pready) |=> pready);
+
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> (psel && penable));
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
 
   a_prdata_only_on_read :
-  assert property (@(posedge clk) !(psel && penable && !pwrite && rst_n) |-> (prdata == 32'd0));
+  assert property (@(posedge clk) !(pready && !pwrite) |-> (prdata == 32'd0));
 
-  a_slverr_only_in_access :
-  assert property (@(posedge clk) pslverr |-> (psel && penable && rst_n));
+  a_slverr_only_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
 
   // ---------------------------------------------------------------------------
   // Reset and alarms

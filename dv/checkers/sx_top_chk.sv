@@ -116,22 +116,42 @@ module sx_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && !penable |=> $stable(paddr) && $stable(pwrite) && $stable(pwdata));
 
+  a_apb_access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pready |=> access && $stable(paddr) && $stable(pwrite) && $stable(pwdata));
+
   // ---------------------------------------------------------------------------
   // APB slave response
   // ---------------------------------------------------------------------------
-  a_apb_ready :
-  assert property (@(posedge clk) active |-> pready);
+  // One wait state, so a transfer completes at the second edge of its access
+  // phase, and none completes before the end of reset.
+  a_apb_quiet_before_active :
+  assert property (@(posedge clk) !active |-> !pready && !pslverr);
+
+  a_apb_wait_first :
+  assert property (@(posedge clk) disable iff (!active) access && !$past(access) |-> !pready);
+
+  a_apb_ready_second :
+  assert property (@(posedge clk) disable iff (!active) access && !pready |=> pready);
+
+  a_apb_ready_in_access :
+  assert property (@(posedge clk) pready |-> access);
 
   a_apb_error_unmapped :
-  assert property (@(posedge clk) disable iff (!active) access |-> pslverr == !mapped);
+  assert property (@(posedge clk) disable iff (!active)
+      access && pready |-> pslverr == !mapped);
+
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
 
   a_apb_id :
   assert property (@(posedge clk) disable iff (!active)
-      access && !pwrite && paddr == 12'h000 |-> prdata == 32'h5358_4643);
+      access && pready && !pwrite && paddr == 12'h000 |-> prdata == 32'h5358_4643);
 
   a_apb_config :
   assert property (@(posedge clk) disable iff (!active)
-      access && !pwrite && paddr == 12'h004 |-> prdata == {24'd0, 4'(DEC_ENGINES), 4'(ITERATIONS)});
+      access && pready && !pwrite && paddr == 12'h004 |->
+      prdata == {24'd0, 4'(DEC_ENGINES), 4'(ITERATIONS)});
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -109,8 +109,8 @@ module sx_gate_xprop_tb;
         if (in_reset && pready) begin
           fail("pready high during reset");
         end
-        if (!in_reset && !pready) begin
-          fail("pready low after reset");
+        if (!in_reset && pready) begin
+          fail("pready high outside a completion");
         end
         if (in_reset && prdata !== 32'd0) begin
           fail("prdata not zero during reset");
@@ -133,12 +133,12 @@ module sx_gate_xprop_tb;
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  task apb_access;
+  // Setup, then the first cycle of the access phase with pready low. The
+  // caller checks the second, in which the transfer completes.
+  task apb_start;
     input write;
     input [11:0] address;
     input [31:0] data;
-    input [31:0] expected;
-    input expect_error;
     begin
       psel    = 1'b1;
       penable = 1'b0;
@@ -146,8 +146,19 @@ module sx_gate_xprop_tb;
       paddr   = address;
       pwdata  = data;
       step(1'b0);
-
       penable = 1'b1;
+      step(1'b0);
+    end
+  endtask
+
+  task apb_access;
+    input write;
+    input [11:0] address;
+    input [31:0] data;
+    input [31:0] expected;
+    input expect_error;
+    begin
+      apb_start(write, address, data);
       #(HALF_PERIOD - 0.1);
       checks = checks + 1;
       if (pready !== 1'b1 || pslverr !== expect_error) begin
@@ -217,6 +228,7 @@ module sx_gate_xprop_tb;
     sys_tx_valid  = 1'b0;
     sys_tx_sof    = 1'b0;
     penable       = 1'b1;
+    step(1'b0);
     #(HALF_PERIOD - 0.1);
     checks = checks + 1;
     if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== ID_VALUE) begin
@@ -238,10 +250,7 @@ module sx_gate_xprop_tb;
     apb_access(1'b0, ADDR_UNMAPPED, 32'd0, 32'd0, 1'b1);
 
     // STATUS holds OOF and no LOF or lock this early
-    psel  = 1'b1;
-    paddr = ADDR_STATUS;
-    step(1'b0);
-    penable = 1'b1;
+    apb_start(1'b0, ADDR_STATUS, 32'd0);
     #(HALF_PERIOD - 0.1);
     checks = checks + 1;
     if (pready !== 1'b1 || pslverr !== 1'b0 || ^prdata === 1'bx || prdata[2:0] !== 3'b001) begin

@@ -74,6 +74,7 @@ package sx_tb_pkg;
   localparam bit [31:0] ID_VALUE     = 32'h5358_4643;
   localparam bit [31:0] CTRL_RESET   = 32'h0000_0001;
   localparam bit [31:0] LOF_RESET    = 32'h0000_0A09;
+  localparam bit [31:0] LOF_WRITTEN  = 32'h0000_0B00;
 
   localparam int ALARM_SLIP    = 3;
   localparam int ALARM_FLUSH   = 4;
@@ -359,14 +360,14 @@ package sx_tb_pkg;
       queue.push_back(op);
     endfunction
 
-    function void read(bit [11:0] addr, string tag);
+    function void read(bit [11:0] addr, string tag, bit in_reset = 0);
       sx_apb_op op;
       op          = new();
       op.write    = 1'b0;
       op.addr     = addr;
       op.wdata    = '0;
       op.tag      = tag;
-      op.in_reset = 1'b0;
+      op.in_reset = in_reset;
       queue.push_back(op);
     endfunction
 
@@ -378,7 +379,8 @@ package sx_tb_pkg;
       return accepted.exists(tag);
     endfunction
 
-    // Access phase sampled at this edge, with or without acceptance
+    // Access phase completed at this edge (pready high), with or without
+    // acceptance. The access phase is held while pready is low.
     function sx_apb_op complete(bit taken, bit [31:0] prdata, bit pslverr);
       sx_apb_op op;
       op    = current;

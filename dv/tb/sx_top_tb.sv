@@ -121,6 +121,10 @@ module sx_top_tb;
   longint          parity_halves   [int];
   longint          planned_writes;
   longint          edge_writes;
+  longint          edge_hits;
+  longint          active_edge;
+  longint          reset_end_edge;
+  longint          done_edge       [string];
   longint          expect_tx_late;
   longint          expect_flushed;
 
@@ -647,7 +651,8 @@ module sx_top_tb;
     if (!rst_n) begin
       if (!reset_seen) reset_bench();
       reset_seen = 1'b1;
-      if (!sys_rx_valid && !line_tx_valid && prdata == '0) tally.pass("outputs quiet in reset");
+      if (!sys_rx_valid && !line_tx_valid && prdata == '0 && !pready)
+        tally.pass("outputs quiet in reset");
       else tally.check("outputs quiet in reset", 1'b0, $sformatf("cycle %0d", cycle));
     end else begin
       reset_seen = 1'b0;
@@ -697,11 +702,16 @@ module sx_top_tb;
       end
     end
 
-    // APB access phase
-    if (apb.phase == 2) begin
+    // APB access phase, held until pready
+    if (active && active_edge < 0) active_edge = longint'(cycle);
+    if (!rst_n) active_edge = -1;
+    if (apb.phase == 2 && pready) begin
       op = apb.complete(active, prdata, pslverr);
+      if (op.tag != "") done_edge[op.tag] = longint'(cycle);
       if (active && op.write && op.addr == ADDR_CTRL) ctrl_q = op.wdata & 32'h3;
       if (active && op.write && op.addr == ADDR_LOF) lof_q = op.wdata & 32'hFFFF;
+      if (active && op.write && op.addr == ADDR_CTRL && edge_mask.exists(longint'(cycle)))
+        edge_hits++;
     end
 
     // Control writes away from both superframe starts
@@ -714,9 +724,9 @@ module sx_top_tb;
       end
     end
 
-    // Writes due at a set edge
-    if (edge_mask.exists(longint'(cycle) + 2)) begin
-      apb.write(ADDR_CTRL, ctrl_q ^ 32'(edge_mask[longint'(cycle) + 2]));
+    // Writes due at a set edge, after setup and the wait state
+    if (edge_mask.exists(longint'(cycle) + 3)) begin
+      apb.write(ADDR_CTRL, ctrl_q ^ 32'(edge_mask[longint'(cycle) + 3]));
       edge_writes++;
     end
 
@@ -918,6 +928,8 @@ module sx_top_tb;
       "ctrledge": begin
         tally.check("writes at capture edges", edge_writes == planned_writes && planned_writes >= 12,
                     $sformatf("%0d of %0d", edge_writes, planned_writes));
+        tally.check("writes completed at their edges", edge_hits == planned_writes,
+                    $sformatf("%0d of %0d", edge_hits, planned_writes));
         foreach (rx_start_plan[sf])
           tally.check("receive superframe start as planned", rx_start_seen.exists(sf) &&
                       rx_start_seen[sf] == rx_start_plan[sf], $sformatf(
@@ -929,9 +941,15 @@ module sx_top_tb;
                     $sformatf("%0d of %0d", planned_bits, plan_bits()));
       end
       "reset": begin
-        tally.check("APB write in reset ignored", apb.done("ctrl_in_reset") &&
-                    !apb.accepted["ctrl_in_reset"], "");
-        tally.check("APB read at end of reset", apb.done("id_first") && apb.accepted["id_first"] &&
+        tally.check("APB read held through reset completes one edge after its end",
+                    apb.done("lof_in_reset") && apb.accepted["lof_in_reset"] &&
+                    done_edge["lof_in_reset"] == reset_end_edge + 1, $sformatf(
+                    "completed at %0d, end of reset %0d", done_edge["lof_in_reset"],
+                    reset_end_edge));
+        tally.check("LOF_FRAMES reset value", apb.rdata["lof_in_reset"] == LOF_RESET,
+                    $sformatf("0x%h", apb.rdata["lof_in_reset"]));
+        tally.check("APB write after reset", apb.done("lof_write") && apb.accepted["lof_write"], "");
+        tally.check("APB read after reset", apb.done("id_first") && apb.accepted["id_first"] &&
                     apb.rdata["id_first"] == ID_VALUE, $sformatf("0x%h", apb.rdata["id_first"]));
         tally.check("CTRL reset value", apb.done("ctrl_after") && apb.rdata["ctrl_after"] ==
                     CTRL_RESET, $sformatf("0x%h", apb.rdata["ctrl_after"]));
@@ -1078,12 +1096,17 @@ module sx_top_tb;
 
     if (test_name == "reset") begin
       wait_cycles(3 * SX_SF_MAX_CYCLES + rng.below(SX_SF_WORDS));
-      apb.write(ADDR_CTRL, 32'h2, "ctrl_in_reset", 1'b1);
+      apb.write(ADDR_LOF, LOF_WRITTEN);
+      wait_apb();
+      apb.read(ADDR_LOF, "lof_in_reset", 1'b1);
       rst_n <= 1'b0;
       wait_cycles(12);
       apb.read(ADDR_ID, "id_first");
       apb.read(ADDR_CTRL, "ctrl_after");
+      apb.write(ADDR_LOF, LOF_RESET, "lof_write");
       rst_n <= 1'b1;
+      while (active_edge < 0) @(posedge clk);
+      reset_end_edge = active_edge;
     end
 
     while (src_words_left > 0) @(posedge clk);

@@ -150,6 +150,7 @@ module tb_csr;
   logic [AlarmBits-1:0] model_alarm;
   logic                 model_oof_prev;
   logic                 model_lof_prev;
+  logic                 model_ready;
   int errors = 0;
 
   function automatic int popcount32(logic [31:0] value);
@@ -169,6 +170,7 @@ module tb_csr;
     model_alarm = '0;
     model_oof_prev = 1'b1;
     model_lof_prev = 1'b0;
+    model_ready = 1'b0;
   endtask
 
   function automatic bit addr_mapped(logic [11:0] addr);
@@ -206,8 +208,10 @@ module tb_csr;
     };
   endfunction
 
+  // A transfer completes at the second edge of its access phase, the edge
+  // at which pready is high.
   task automatic model_edge();
-    bit access = psel && penable && rst_sync_n;
+    bit access = model_ready && rst_sync_n;
     bit write = access && pwrite && addr_mapped(paddr);
     longint unsigned events[Counters];
     logic [31:0] h = dat_done_valid & ~dat_done_code;
@@ -247,6 +251,7 @@ module tb_csr;
     model_lof_prev = aln_rx_lof;
     if (write && paddr == AddrCtrl) model_ctrl = pwdata[1:0];
     if (write && paddr == AddrLofFrames) model_lof = pwdata[15:0];
+    model_ready = psel && penable && !model_ready;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -301,19 +306,27 @@ module tb_csr;
   endtask
 
   // Outputs are checked against the model at every rising edge, before the
-  // edge updates either. Inputs change at the falling edge.
+  // edge updates either. Inputs change at the falling edge. In reset they
+  // are checked from its second edge, because flops that start at random
+  // values are cleared by the first edge when the reset has no falling edge.
+  bit in_reset_q = 0;
+
   always @(posedge clk) begin
     last_prdata  = prdata;
     last_pslverr = pslverr;
     last_pready  = pready;
     if (!rst_sync_n) begin
-      check(prdata == 0 && !pready && !pslverr, "APB outputs not low in reset");
-      check(!csr_tx_fec_en && !csr_rx_bypass && csr_lof_frames == 0, "control not low in reset");
+      if (in_reset_q) begin
+        check(prdata == 0 && !pready && !pslverr, "APB outputs not low in reset");
+        check(!csr_tx_fec_en && !csr_rx_bypass && csr_lof_frames == 0, "control not low in reset");
+      end
+      in_reset_q = 1;
     end else begin
-      check(pready, "pready low out of reset");
-      check(prdata == ((psel && penable && !pwrite) ? model_read(paddr) : 32'd0), $sformatf(
+      in_reset_q = 0;
+      check(pready == model_ready, $sformatf("pready %0d expected %0d", pready, model_ready));
+      check(prdata == ((model_ready && !pwrite) ? model_read(paddr) : 32'd0), $sformatf(
             "prdata %08x addr %03x expected %08x", prdata, paddr, model_read(paddr)));
-      check(pslverr == (psel && penable && !addr_mapped(paddr)), "pslverr");
+      check(pslverr == (model_ready && !addr_mapped(paddr)), "pslverr");
       check(csr_tx_fec_en == model_ctrl[0] && csr_rx_bypass == model_ctrl[1], "CTRL outputs");
       check(csr_lof_frames == model_lof, "LOF_FRAMES output");
     end
@@ -331,31 +344,41 @@ module tb_csr;
     repeat (cycles) cycle();
   endtask
 
-  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+  // Transfer steps: setup, first access edge (pready low), completion
+  task automatic apb_setup(logic write, logic [11:0] addr, logic [31:0] data);
     psel = 1;
     penable = 0;
-    pwrite = 1;
+    pwrite = write;
     paddr = addr;
     pwdata = data;
     cycle();
+  endtask
+
+  task automatic apb_wait();
     penable = 1;
     cycle();
+    check(!last_pready, "pready high in the first cycle of the access phase");
+  endtask
+
+  task automatic apb_complete();
+    cycle();
+    check(last_pready, "pready low in the second cycle of the access phase");
     psel = 0;
     penable = 0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    apb_setup(1'b1, addr, data);
+    apb_wait();
+    apb_complete();
     pwdata = rng_word();
   endtask
 
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = addr;
-    cycle();
-    penable = 1;
-    cycle();
+    apb_setup(1'b0, addr, 32'd0);
+    apb_wait();
+    apb_complete();
     data = last_prdata;
-    psel = 0;
-    penable = 0;
   endtask
 
   task automatic expect_read(logic [11:0] addr, logic [31:0] value, string what);
@@ -542,32 +565,26 @@ module tb_csr;
     finish_test("counters_random", e);
   endtask
 
-  // A read whose access edge applies a registered increment returns the
+  // A read whose completion edge applies a registered increment returns the
   // value before it.
   task automatic test_meet_read();
     int e = errors;
     logic [31:0] data;
     idle(2);
     expect_read(AddrCntBase + 12'h1C, 32'd0, "SKIPPED before");
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = AddrCntBase + 12'h1C;
+    apb_setup(1'b0, AddrCntBase + 12'h1C, 32'd0);
     itr_skip = 1;
-    cycle();
+    apb_wait();
     itr_skip = 0;
-    penable  = 1;
-    cycle();
+    apb_complete();
     data = last_prdata;
-    psel = 0;
-    penable = 0;
     check(data == 32'd0, "read in the increment cycle saw the increment");
     expect_read(AddrCntBase + 12'h1C, 32'd1, "SKIPPED after");
     apb_write(AddrCntBase + 12'h1C, 32'h0);
     finish_test("meet_read_increment", e);
   endtask
 
-  // A write whose access edge applies a registered increment clears the
+  // A write whose completion edge applies a registered increment clears the
   // counter and keeps the increment.
   task automatic test_meet_write();
     int e = errors;
@@ -578,36 +595,22 @@ module tb_csr;
     clear_events();
     idle(2);
     expect_read(AddrCntBase, 32'd96, "H_ONES before");
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrCntBase;
-    pwdata = 32'h0;
+    apb_setup(1'b1, AddrCntBase, 32'h0);
     dat_done_valid = 32'h0000_00FF;
     dat_done_old = 32'h0000_00FF;
-    cycle();
+    apb_wait();
     clear_events();
-    penable = 1;
-    cycle();
-    psel = 0;
-    penable = 0;
+    apb_complete();
     idle(1);
     expect_read(AddrCntBase, 32'd8, "H_ONES keeps the increment of the clear edge");
 
-    // events in the cycle of the access edge land after the clear
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrCntBase;
-    pwdata = 32'h0;
-    cycle();
-    penable = 1;
+    // events in the cycle of the completion edge land after the clear
+    apb_setup(1'b1, AddrCntBase, 32'h0);
+    apb_wait();
     dat_done_valid = 32'h0000_000F;
     dat_done_old = 32'h0000_000F;
-    cycle();
+    apb_complete();
     clear_events();
-    psel = 0;
-    penable = 0;
     idle(1);
     expect_read(AddrCntBase, 32'd4, "H_ONES counts events of the clear cycle");
     apb_write(AddrCntBase, 32'h0);
@@ -617,21 +620,12 @@ module tb_csr;
   task automatic test_meet_alarm();
     int e = errors;
     idle(1);
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrAlarm;
-    pwdata = 32'h3FF;
+    apb_setup(1'b1, AddrAlarm, 32'h3FF);
     aln_rx_slip = 1;
-    cycle();
-    aln_rx_slip = 0;
-    cycle();
-    penable = 1;
+    apb_wait();
     aln_rx_slip = 1;
-    cycle();
+    apb_complete();
     aln_rx_slip = 0;
-    psel = 0;
-    penable = 0;
     expect_read(AddrAlarm, 32'h8, "SLIP set in the clear cycle stays set");
     apb_write(AddrAlarm, 32'h8);
     expect_read(AddrAlarm, 32'h0, "SLIP cleared");
@@ -643,33 +637,21 @@ module tb_csr;
     int e = errors;
     logic [31:0] data;
     idle(2);
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = AddrCntBase + 12'(4 * CntTxLate);
+    apb_setup(1'b0, AddrCntBase + 12'(4 * CntTxLate), 32'd0);
     enc_tx_late = 1;
-    cycle();
+    apb_wait();
     enc_tx_late = 0;
-    penable = 1;
-    cycle();
+    apb_complete();
     data = last_prdata;
-    psel = 0;
-    penable = 0;
     check(data == 32'd0, "CNT_TX_LATE read one edge after the event saw it");
     expect_read(AddrCntBase + 12'(4 * CntTxLate), 32'd1, "CNT_TX_LATE after");
 
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = AddrAlarm;
+    apb_setup(1'b0, AddrAlarm, 32'd0);
     enc_tx_late = 1;
-    cycle();
+    apb_wait();
     enc_tx_late = 0;
-    penable = 1;
-    cycle();
+    apb_complete();
     data = last_prdata;
-    psel = 0;
-    penable = 0;
     check(data == 32'h200, "TX_LATE alarm not set one edge after the event");
     apb_write(AddrAlarm, 32'h200);
     expect_read(AddrAlarm, 32'h0, "TX_LATE cleared");
@@ -678,20 +660,18 @@ module tb_csr;
     finish_test("tx_late_timing", e);
   endtask
 
-  // A consumer that captures CTRL at the write edge still sees the old value.
+  // A consumer that captures CTRL at the completion edge of the write still
+  // sees the old value.
   task automatic test_meet_ctrl();
     int   e = errors;
     logic seen_at_edge;
     idle(1);
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrCtrl;
-    pwdata = 32'h2;
-    cycle();
-    penable = 1;
+    apb_setup(1'b1, AddrCtrl, 32'h2);
+    apb_wait();
+    check(csr_tx_fec_en && !csr_rx_bypass, "CTRL write applied at the first access edge");
     @(posedge clk) seen_at_edge = csr_tx_fec_en;
     @(negedge clk);
+    check(last_pready, "pready low in the second cycle of the access phase");
     psel = 0;
     penable = 0;
     check(seen_at_edge == 1'b1, "CTRL write visible at its own edge");
@@ -733,13 +713,8 @@ module tb_csr;
     apb_write(AddrLofFrames, 32'h7);
     idle(20);
 
-    // assert in the middle of a write
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrCtrl;
-    pwdata = 32'h3;
-    cycle();
+    // assert in the wait state of a write, which the master then drops
+    apb_setup(1'b1, AddrCtrl, 32'h3);
     penable = 1;
     #1 rst_n_async = 0;
     cycle();
@@ -752,35 +727,47 @@ module tb_csr;
     cycle();
     check(!pready, "pready high one edge after release");
 
-    // setup now, access at the end of reset
+    // setup now, first access edge at the end of reset, completion after it
     psel = 1;
     penable = 0;
     pwrite = 0;
     paddr = AddrCtrl;
     check(!pready, "pready high before the end of reset");
     cycle();
-    penable = 1;
-    cycle();
-    check(last_pready && last_prdata == 32'h1, "first access after reset");
-    psel = 0;
-    penable = 0;
+    apb_wait();
+    apb_complete();
+    check(last_prdata == 32'h1, "first access after reset");
     for (int i = 0; i < Counters; i++)
       expect_read(AddrCntBase + 12'(4 * i), 0, "counter after reset");
     expect_read(AddrLofFrames, 32'h0A09, "LOF_FRAMES after reset");
 
     // write in the first accepted cycle
     apply_reset();
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = AddrCtrl;
-    pwdata = 32'h0;
-    cycle();
+    apb_setup(1'b1, AddrCtrl, 32'h0);
+    apb_wait();
+    apb_complete();
+    expect_read(AddrCtrl, 32'h0, "write in the first cycle after reset");
+
+    // a write held through reset completes one edge after the end of reset
+    rst_n_async = 0;
+    apb_setup(1'b1, AddrLofFrames, 32'h0123);
     penable = 1;
+    repeat (3) begin
+      cycle();
+      check(!last_pready, "pready high in reset");
+    end
+    rst_n_async = 1;
+    repeat (3) begin
+      cycle();
+      check(!last_pready, "held write completed before one edge after the end of reset");
+    end
     cycle();
+    check(last_pready, "held write not completed one edge after the end of reset");
     psel = 0;
     penable = 0;
-    expect_read(AddrCtrl, 32'h0, "write in the first cycle after reset");
+    expect_read(AddrLofFrames, 32'h0123, "held write");
+    check(csr_lof_frames == 16'h0123, "LOF_FRAMES output after the held write");
+    apb_write(AddrLofFrames, 32'h0A09);
     finish_test("reset_traffic", e);
   endtask
 
