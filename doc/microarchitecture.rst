@@ -415,8 +415,13 @@ sx_ram_2p, one entry for each word slot of the frame period.
 The APB decode is registered at the first edge of the access phase, so
 psel, penable, pwrite and paddr reach only a small decode into flops, and
 the transfer completes at the second edge with pready high. Every write
-strobe and the read select come from those flops. In the linked timing run
-before this change, penable missed the clock by 815 ps through the decode.
+strobe and the read select come from those flops. CTRL and LOF_FRAMES are
+held once for read-back and once more for each receiving unit (sx_enc,
+sx_rxc and sx_aln_rx). All copies are written at the same edge, so the
+capture edges are unchanged, and no reset gating sits between a copy and
+its port. In the linked timing run before this change, penable missed the
+clock by 815 ps through the decode and a control register by 437 ps into
+sx_aln_rx.
 
 11 RAM wrappers
 ===============

@@ -200,6 +200,7 @@ module sx_csr #(
   reg [CTRL_W-1:0] csr_ctrl_q;
   reg [ LOF_W-1:0] csr_lof_frames_q;
 
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_ctrl_q       <= CTRL_RESET;
@@ -214,9 +215,45 @@ module sx_csr #(
     end
   end
 
-  assign csr_tx_fec_en  = csr_ctrl_q[CTRL_TX_FEC_EN] && rst_n;
-  assign csr_rx_bypass  = csr_ctrl_q[CTRL_RX_BYPASS] && rst_n;
-  assign csr_lof_frames = csr_lof_frames_q & {LOF_W{rst_n}};
+  // Unit copies
+  // Each receiving unit has its own copy, written at the same edge as the
+  // register, so the unit's load sits on a flop that drives nothing else.
+  // Every always block of this section and the one above carries keep,
+  // because Yosys merges an unmarked copy into a marked one.
+  reg             csr_enc_fec_en_q;
+  reg             csr_rxc_bypass_q;
+  reg [LOF_W-1:0] csr_aln_lof_frames_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_enc_fec_en_q <= CTRL_RESET[CTRL_TX_FEC_EN];
+    end else if (csr_write_q[SEL_CTRL]) begin
+      csr_enc_fec_en_q <= pwdata[CTRL_TX_FEC_EN];
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rxc_bypass_q <= CTRL_RESET[CTRL_RX_BYPASS];
+    end else if (csr_write_q[SEL_CTRL]) begin
+      csr_rxc_bypass_q <= pwdata[CTRL_RX_BYPASS];
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_aln_lof_frames_q <= LOF_FRAMES_RESET;
+    end else if (csr_write_q[SEL_LOF_FRAMES]) begin
+      csr_aln_lof_frames_q <= pwdata[LOF_W-1:0];
+    end
+  end
+
+  assign csr_tx_fec_en  = csr_enc_fec_en_q;
+  assign csr_rx_bypass  = csr_rxc_bypass_q;
+  assign csr_lof_frames = csr_aln_lof_frames_q;
 
   // ---------------------------------------------------------------------------
   // Alarms

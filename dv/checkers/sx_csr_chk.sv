@@ -19,7 +19,9 @@ module sx_csr_chk #(
     input logic               csr_rx_bypass,
     input logic [       15:0] csr_lof_frames,
     input logic [ALARM_W-1:0] csr_alarm_set,
-    input logic [ALARM_W-1:0] csr_alarm_q
+    input logic [ALARM_W-1:0] csr_alarm_q,
+    input logic [        1:0] csr_ctrl_q,
+    input logic [       15:0] csr_lof_frames_q
 );
 
   // ---------------------------------------------------------------------------
@@ -65,9 +67,12 @@ module sx_csr_chk #(
   // ---------------------------------------------------------------------------
 
   a_outputs_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> (!pready && !pslverr && prdata == 32'd0));
+
+  // Unit copies of CTRL and LOF_FRAMES
+  a_copies_equal :
   assert property (@(posedge clk)
-      !rst_n |-> (!pready && !pslverr && prdata == 32'd0 && !csr_tx_fec_en && !csr_rx_bypass &&
-      csr_lof_frames == 16'd0));
+      ({csr_rx_bypass, csr_tx_fec_en} == csr_ctrl_q) && (csr_lof_frames == csr_lof_frames_q));
 
   a_alarm_set_wins :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -106,21 +111,23 @@ module sx_csr_cnt_chk (
 endmodule
 
 bind sx_csr sx_csr_chk u_sx_csr_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .csr_tx_fec_en (csr_tx_fec_en),
-    .csr_rx_bypass (csr_rx_bypass),
-    .csr_lof_frames(csr_lof_frames),
-    .csr_alarm_set (csr_alarm_set),
-    .csr_alarm_q   (csr_alarm_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .prdata          (prdata),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .csr_tx_fec_en   (csr_tx_fec_en),
+    .csr_rx_bypass   (csr_rx_bypass),
+    .csr_lof_frames  (csr_lof_frames),
+    .csr_alarm_set   (csr_alarm_set),
+    .csr_alarm_q     (csr_alarm_q),
+    .csr_ctrl_q      (csr_ctrl_q),
+    .csr_lof_frames_q(csr_lof_frames_q)
 );
 
 bind sx_csr_cnt sx_csr_cnt_chk u_sx_csr_cnt_chk (

@@ -318,7 +318,8 @@ module tb_csr;
     if (!rst_sync_n) begin
       if (in_reset_q) begin
         check(prdata == 0 && !pready && !pslverr, "APB outputs not low in reset");
-        check(!csr_tx_fec_en && !csr_rx_bypass && csr_lof_frames == 0, "control not low in reset");
+        check(csr_tx_fec_en && !csr_rx_bypass && csr_lof_frames == 16'h0A09,
+              "control not at its reset value in reset");
       end
       in_reset_q = 1;
     end else begin
