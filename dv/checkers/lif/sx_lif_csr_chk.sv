@@ -58,7 +58,11 @@ module sx_lif_csr_chk #(
 
   a_alarm_set_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_alarm_set != '0) |=> ((csr_alarm_q & $past(csr_alarm_set)) == $past(csr_alarm_set)));
+      (csr_alarm_set != '0) |=> ((csr_alarm_q & $past(
+      csr_alarm_set
+  )) == $past(
+      csr_alarm_set
+  )));
 
 endmodule
 
