@@ -43,18 +43,16 @@ module sx_lif_dsk (
   localparam [STATE_W-1:0] ST_START = 2'd1;
   localparam [STATE_W-1:0] ST_ALIGNED = 2'd2;
 
-  integer                    lane;
-
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
 
-  reg     [       LANES-1:0] dsk_in_valid_q;
-  reg     [LANES*LANE_W-1:0] dsk_in_data_q;
-  reg     [       LANES-1:0] dsk_in_sof_q;
-  reg     [LANES*FCNT_W-1:0] dsk_in_fcnt_q;
-  reg     [       LANES-1:0] dsk_locked_q;
-  reg     [ LANES*IDX_W-1:0] dsk_id_q;
+  reg [       LANES-1:0] dsk_in_valid_q;
+  reg [LANES*LANE_W-1:0] dsk_in_data_q;
+  reg [       LANES-1:0] dsk_in_sof_q;
+  reg [LANES*FCNT_W-1:0] dsk_in_fcnt_q;
+  reg [       LANES-1:0] dsk_locked_q;
+  reg [ LANES*IDX_W-1:0] dsk_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,7 +87,8 @@ module sx_lif_dsk (
   reg [LANES*FCNT_W-1:0] dsk_rec_fcnt;
   reg [       LANES-1:0] dsk_rec_seen;
 
-  always @* begin
+  always @* begin : p_rec
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       dsk_rec_fcnt[lane*FCNT_W+:FCNT_W] = dsk_in_sof_q[lane] ?
           dsk_in_fcnt_q[lane*FCNT_W+:FCNT_W] : dsk_rec_fcnt_q[lane*FCNT_W+:FCNT_W];
@@ -97,8 +96,8 @@ module sx_lif_dsk (
     end
   end
 
-  // A record counts only while its lane stays locked. The frame start that
-  // arrives just before the lock rises is kept.
+  // A record counts only while its lane stays locked, apart from a frame
+  // start one cycle ahead of the lock, which is kept.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dsk_rec_fcnt_q <= {(LANES * FCNT_W) {1'b0}};
@@ -114,6 +113,7 @@ module sx_lif_dsk (
 
   always @* begin : p_dup
     integer other;
+    integer lane;
     dsk_dup_now = 1'b0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (other = lane + 1; other < LANES; other = other + 1) begin
@@ -147,7 +147,8 @@ module sx_lif_dsk (
   assign dsk_rec_first = dsk_rec_fcnt[0+:FCNT_W];
   assign dsk_rec_next  = dsk_rec_first + FCNT_ONE;
 
-  always @* begin
+  always @* begin : p_ahead
+    integer lane;
     dsk_rec_ahead = 1'b0;
     for (lane = 1; lane < LANES; lane = lane + 1) begin
       if (dsk_rec_fcnt[lane*FCNT_W+:FCNT_W] == dsk_rec_next) begin
@@ -191,7 +192,8 @@ module sx_lif_dsk (
   assign dsk_start_go = (dsk_state_q == ST_IDLE) && (&dsk_locked_q) && !dsk_dup_now &&
       (&dsk_rec_seen);
 
-  always @* begin
+  always @* begin : p_lane_ctl
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       dsk_wr_req[lane] = dsk_active && dsk_in_valid_q[lane] && (dsk_open_q[lane] ||
           (dsk_in_sof_q[lane] && (dsk_in_fcnt_q[lane*FCNT_W+:FCNT_W] == dsk_start_fcnt_q)));
@@ -341,7 +343,8 @@ module sx_lif_dsk (
   reg [LANES*SKEW_W-1:0] dsk_skew_q;
   reg [ LANES*IDX_W-1:0] dsk_map_q;
 
-  always @* begin
+  always @* begin : p_skew
+    integer lane;
     dsk_level_min = dsk_level_q[0+:LEVEL_W];
     for (lane = 1; lane < LANES; lane = lane + 1) begin
       if (dsk_level_q[lane*LEVEL_W+:LEVEL_W] < dsk_level_min) begin

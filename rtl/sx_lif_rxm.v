@@ -30,60 +30,144 @@ module sx_lif_rxm (
   localparam IDX_W = SX_LIF_LANE_IDX_W;
   localparam RATE_W = SX_LIF_RATE_W;
   localparam FILL_W = SX_LIF_FILL_CNT_W;
+  localparam SCR_W = 16;
+  localparam FIELDS = WORD_W / LANE_W;
 
   localparam [RATE_W-1:0] RATE_INC = SX_LIF_RATE_INC;
   localparam [FILL_W-1:0] FILL_WORDS = SX_LIF_FILL_WORDS;
   localparam [WORD_W-1:0] FILL_WORD = SX_LIF_FILL_WORD;
-  localparam [15:0] SCR_STATE1 = SX_LIF_SCR_STATE1;
+  localparam [WORD_W-1:0] SCR_WORD0 = SX_LIF_SCR_WORD0;
+  localparam [SCR_W-1:0] SCR_STATE1 = SX_LIF_SCR_STATE1;
 
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
 
-  reg              rxm_in_valid_q;
-  reg              rxm_in_sof_q;
-  reg [ IDX_W-1:0] rxm_in_rot_q;
-  reg [WORD_W-1:0] rxm_in_data_q;
+  wire              rxm_in_valid;
+  wire              rxm_in_sof;
+  reg               rxm_in_valid_q;
+  reg               rxm_in_sof_q;
+  reg  [ IDX_W-1:0] rxm_in_rot_q;
+  reg               rxm_ctrl_descr_q;
+  reg  [WORD_W-1:0] rxm_in_data_q;
+
+  assign rxm_in_valid = dsk_valid && dsk_aligned;
+  assign rxm_in_sof   = rxm_in_valid && dsk_sof;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxm_in_valid_q <= 1'b0;
-      rxm_in_sof_q   <= 1'b0;
-      rxm_in_rot_q   <= {IDX_W{1'b0}};
+      rxm_in_valid_q   <= 1'b0;
+      rxm_in_sof_q     <= 1'b0;
+      rxm_in_rot_q     <= {IDX_W{1'b0}};
+      rxm_ctrl_descr_q <= 1'b0;
     end else begin
-      rxm_in_valid_q <= dsk_valid && dsk_aligned;
-      rxm_in_sof_q   <= dsk_valid && dsk_aligned && dsk_sof;
-      if (dsk_valid && dsk_sof) begin
+      rxm_in_valid_q   <= rxm_in_valid;
+      rxm_in_sof_q     <= rxm_in_sof;
+      rxm_ctrl_descr_q <= ctrl_descr_en;
+      if (rxm_in_sof) begin
         rxm_in_rot_q <= dsk_fcnt[IDX_W-1:0];
       end
     end
   end
 
+  // Taken every cycle, because it is used only in the cycle after a valid
   always @(posedge clk) begin
-    if (dsk_valid) begin
-      rxm_in_data_q <= dsk_data;
-    end
+    rxm_in_data_q <= dsk_data;
   end
 
   // ---------------------------------------------------------------------------
-  // Frame lane select
+  // Read pairing
   // ---------------------------------------------------------------------------
 
-  // Block slot j of a read pair comes from logical lane (m + j) mod 4, which
-  // physical lane p carries when its map entry equals it.
-  reg [LANES*IDX_W-1:0] rxm_frame_sel;
-  reg [LANES*IDX_W-1:0] rxm_sel_q;
-  reg [      IDX_W-1:0] rxm_slot_lane;
+  // Reads 2q and 2q + 1 hold the two halves of block q of every lane. The
+  // even read is kept, the odd read forms words 2q and 2q + 1, and the odd
+  // word waits for the next read so that every read yields one word.
+  wire rxm_odd_read;
+  wire rxm_even_read;
+  wire rxm_emit;
+  wire rxm_emit_word0;
+  wire rxm_descr;
+  reg  rxm_par_q;
+  reg  rxm_first_q;
+  reg  rxm_held_q;
+  reg  rxm_descr_q;
+  reg  rxm_par_next;
+  reg  rxm_first_next;
+  reg  rxm_held_next;
+  wire rxm_descr_next;
 
-  always @* begin : p_frame_sel
-    integer slot;
+  assign rxm_odd_read   = rxm_in_valid_q && rxm_par_q && !rxm_in_sof_q;
+  assign rxm_even_read  = rxm_in_valid_q && !rxm_odd_read;
+  assign rxm_emit       = rxm_odd_read || (rxm_even_read && rxm_held_q);
+  assign rxm_emit_word0 = rxm_odd_read && rxm_first_q;
+  assign rxm_descr      = rxm_emit_word0 ? rxm_ctrl_descr_q : rxm_descr_q;
+  assign rxm_descr_next = rxm_emit ? rxm_descr : rxm_descr_q;
+
+  always @* begin
+    rxm_par_next   = rxm_par_q;
+    rxm_first_next = rxm_first_q;
+    rxm_held_next  = rxm_held_q;
+    if (!dsk_aligned) begin
+      rxm_par_next   = 1'b0;
+      rxm_first_next = 1'b0;
+      rxm_held_next  = 1'b0;
+    end else if (rxm_odd_read) begin
+      rxm_par_next  = 1'b0;
+      rxm_held_next = 1'b1;
+    end else if (rxm_even_read) begin
+      rxm_par_next   = 1'b1;
+      rxm_first_next = rxm_in_sof_q;
+      rxm_held_next  = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_par_q   <= 1'b0;
+      rxm_first_q <= 1'b0;
+      rxm_held_q  <= 1'b0;
+      rxm_descr_q <= 1'b0;
+    end else begin
+      rxm_par_q   <= rxm_par_next;
+      rxm_first_q <= rxm_first_next;
+      rxm_held_q  <= rxm_held_next;
+      rxm_descr_q <= rxm_descr_next;
+    end
+  end
+
+  // The wide data registers take their enables and selects from copies
+  // decoded a cycle early, each copy serving one 64-bit field. One register
+  // drove close to 400 mux inputs and missed the clock by 570 ps as mapped.
+  wire rxm_odd_ahead;
+  wire rxm_even_ahead;
+  wire rxm_word0_ahead;
+  wire rxm_mzero_ahead;
+
+  assign rxm_odd_ahead   = rxm_in_valid && rxm_par_next && !rxm_in_sof;
+  assign rxm_even_ahead  = rxm_in_valid && !rxm_odd_ahead;
+  assign rxm_word0_ahead = rxm_odd_ahead && rxm_first_next;
+  assign rxm_mzero_ahead = !(rxm_word0_ahead ? ctrl_descr_en : rxm_descr_next);
+
+  // ---------------------------------------------------------------------------
+  // Frame lane picks
+  // ---------------------------------------------------------------------------
+
+  // Field f of a pair word carries block slot j, half h, where slot j comes
+  // from logical lane (m + j) mod 4. Each field keeps a one-hot pick of the
+  // physical lane that carries it.
+  reg [2*FIELDS*LANES-1:0] rxm_pick;
+  reg [2*FIELDS*LANES-1:0] rxm_pick_q;
+
+  always @* begin : p_pick
+    integer pair;
+    integer field;
     integer phys;
-    rxm_frame_sel = {(LANES * IDX_W) {1'b0}};
-    for (slot = 0; slot < LANES; slot = slot + 1) begin
-      rxm_slot_lane = rxm_in_rot_q + slot[IDX_W-1:0];
-      for (phys = 0; phys < LANES; phys = phys + 1) begin
-        if (dsk_map[phys*IDX_W+:IDX_W] == rxm_slot_lane) begin
-          rxm_frame_sel[slot*IDX_W+:IDX_W] = phys[IDX_W-1:0];
+    reg [IDX_W-1:0] lane;
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      for (field = 0; field < FIELDS; field = field + 1) begin
+        lane = rxm_in_rot_q + ((pair == 1) ? 2'd2 : 2'd0) + ((field >= 2) ? 2'd0 : 2'd1);
+        for (phys = 0; phys < LANES; phys = phys + 1) begin
+          rxm_pick[(pair*FIELDS+field)*LANES+phys] = (dsk_map[phys*IDX_W+:IDX_W] == lane);
         end
       end
     end
@@ -91,138 +175,162 @@ module sx_lif_rxm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxm_sel_q <= {(LANES * IDX_W) {1'b0}};
+      rxm_pick_q <= {(2 * FIELDS * LANES) {1'b0}};
     end else if (rxm_in_sof_q) begin
-      rxm_sel_q <= rxm_frame_sel;
+      rxm_pick_q <= rxm_pick;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Recombination
+  // Recombination, emission and descrambler mask
   // ---------------------------------------------------------------------------
 
-  // Reads 2q and 2q + 1 hold the two halves of block q of every lane. The
-  // even read is kept, the odd read forms words 2q and 2q + 1, and the odd
-  // word waits for the next read so that every read yields one word.
-  wire              rxm_odd_read;
-  wire              rxm_even_read;
-  reg               rxm_par_q;
-  reg               rxm_first_q;
-  reg               rxm_held_q;
+  // The register state belongs to the next word after word 0, and word 0
+  // loads it, so its reset value is never used.
+  wire [ SCR_W-1:0] rxm_scr_next   [0:FIELDS-1];
   reg  [WORD_W-1:0] rxm_even_q;
   reg  [WORD_W-1:0] rxm_held_word_q;
-  reg  [WORD_W-1:0] rxm_pair_even;
-  reg  [WORD_W-1:0] rxm_pair_odd;
-  reg  [ IDX_W-1:0] rxm_slot_phys;
-
-  assign rxm_odd_read  = rxm_in_valid_q && rxm_par_q && !rxm_in_sof_q;
-  assign rxm_even_read = rxm_in_valid_q && !rxm_odd_read;
-
-  // Word 2q is slots 0 and 1, word 2q + 1 slots 2 and 3, each block first
-  // half from the even read.
-  always @* begin : p_pair
-    integer slot;
-    rxm_pair_even = {WORD_W{1'b0}};
-    rxm_pair_odd  = {WORD_W{1'b0}};
-    for (slot = 0; slot < LANES; slot = slot + 1) begin
-      rxm_slot_phys = rxm_sel_q[slot*IDX_W+:IDX_W];
-      if (slot < 2) begin
-        rxm_pair_even[WORD_W-1-slot*2*LANE_W-:LANE_W] = rxm_even_q[rxm_slot_phys*LANE_W+:LANE_W];
-        rxm_pair_even[WORD_W-1-(slot*2+1)*LANE_W-:LANE_W] =
-            rxm_in_data_q[rxm_slot_phys*LANE_W+:LANE_W];
-      end else begin
-        rxm_pair_odd[WORD_W-1-(slot-2)*2*LANE_W-:LANE_W] = rxm_even_q[rxm_slot_phys*LANE_W+:LANE_W];
-        rxm_pair_odd[WORD_W-1-((slot-2)*2+1)*LANE_W-:LANE_W] =
-            rxm_in_data_q[rxm_slot_phys*LANE_W+:LANE_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rxm_par_q   <= 1'b0;
-      rxm_first_q <= 1'b0;
-      rxm_held_q  <= 1'b0;
-    end else if (!dsk_aligned) begin
-      rxm_par_q   <= 1'b0;
-      rxm_first_q <= 1'b0;
-      rxm_held_q  <= 1'b0;
-    end else if (rxm_odd_read) begin
-      rxm_par_q  <= 1'b0;
-      rxm_held_q <= 1'b1;
-    end else if (rxm_even_read) begin
-      rxm_par_q   <= 1'b1;
-      rxm_first_q <= rxm_in_sof_q;
-      rxm_held_q  <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rxm_even_read) begin
-      rxm_even_q <= rxm_in_data_q;
-    end
-    if (rxm_odd_read) begin
-      rxm_held_word_q <= rxm_pair_odd;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Word emission and descrambler mask
-  // ---------------------------------------------------------------------------
-
-  // The register state belongs to the next word after word 0. The enable is
-  // taken at word 0, so a frame is never half descrambled.
-  wire              rxm_emit;
-  wire              rxm_emit_word0;
-  reg               rxm_emit_valid_q;
-  reg               rxm_emit_word0_q;
   reg  [WORD_W-1:0] rxm_emit_data_q;
   reg  [WORD_W-1:0] rxm_emit_mask_q;
-  reg  [      15:0] rxm_scr_state_q;
-  reg               rxm_descr_q;
-  wire              rxm_descr;
-  wire [WORD_W-1:0] rxm_scr_mask;
-  wire [      15:0] rxm_scr_step;
-  wire [      15:0] rxm_scr_next;
-  reg  [WORD_W-1:0] rxm_mask;
+  reg  [WORD_W-1:0] rxm_pair_even;
+  reg  [WORD_W-1:0] rxm_pair_odd;
 
-  assign rxm_emit = rxm_odd_read || (rxm_even_read && rxm_held_q);
-  assign rxm_emit_word0 = rxm_odd_read && rxm_first_q;
-  assign rxm_descr = rxm_emit_word0 ? ctrl_descr_en : rxm_descr_q;
-  assign rxm_scr_mask = sx_lif_scr_mask(rxm_scr_state_q);
-  assign rxm_scr_step = sx_lif_scr_step(rxm_scr_state_q);
-  assign rxm_scr_next = rxm_emit_word0 ? SCR_STATE1 : rxm_scr_step;
+  genvar field;
+  generate
+    for (field = 0; field < FIELDS; field = field + 1) begin : g_field
 
-  always @* begin
-    if (!rxm_descr) begin
-      rxm_mask = {WORD_W{1'b0}};
-    end else if (rxm_emit_word0) begin
-      rxm_mask = SX_LIF_SCR_WORD0;
-    end else begin
-      rxm_mask = rxm_scr_mask;
+      localparam LSB = field * LANE_W;
+      localparam HALF = (field % 2 == 1) ? 0 : 1;
+
+      reg              rxm_even_ld_q;
+      reg              rxm_hold_ld_q;
+      reg              rxm_emit_sel_q;
+      reg              rxm_mzero_q;
+      reg              rxm_mword0_q;
+      reg [ SCR_W-1:0] rxm_scr_q;
+      reg [LANE_W-1:0] rxm_even_field;
+      reg [LANE_W-1:0] rxm_odd_field;
+
+      // Field copies of the decodes
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxm_even_ld_q  <= 1'b0;
+          rxm_hold_ld_q  <= 1'b0;
+          rxm_emit_sel_q <= 1'b0;
+          rxm_mzero_q    <= 1'b1;
+          rxm_mword0_q   <= 1'b0;
+        end else begin
+          rxm_even_ld_q  <= rxm_even_ahead;
+          rxm_hold_ld_q  <= rxm_odd_ahead;
+          rxm_emit_sel_q <= rxm_odd_ahead;
+          rxm_mzero_q    <= rxm_mzero_ahead;
+          rxm_mword0_q   <= rxm_word0_ahead;
+        end
+      end
+
+      // Field copy of the scrambler state
+      assign rxm_scr_next[field] = rxm_emit_word0 ? SCR_STATE1 : sx_lif_scr_step(rxm_scr_q);
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxm_scr_q <= {SCR_W{1'b0}};
+        end else if (rxm_emit) begin
+          rxm_scr_q <= rxm_scr_next[field];
+        end
+      end
+
+      // Even read of physical lane field
+      always @(posedge clk) begin
+        if (rxm_even_ld_q) begin
+          rxm_even_q[LSB+:LANE_W] <= rxm_in_data_q[LSB+:LANE_W];
+        end
+      end
+
+      // Pair fields through the one-hot picks
+      always @* begin : p_field
+        integer phys;
+        rxm_even_field = {LANE_W{1'b0}};
+        rxm_odd_field  = {LANE_W{1'b0}};
+        for (phys = 0; phys < LANES; phys = phys + 1) begin
+          if (rxm_pick_q[field*LANES+phys]) begin
+            rxm_even_field = rxm_even_field |
+                (HALF == 0 ? rxm_even_q[phys*LANE_W+:LANE_W] : rxm_in_data_q[phys*LANE_W+:LANE_W]);
+          end
+          if (rxm_pick_q[(FIELDS+field)*LANES+phys]) begin
+            rxm_odd_field = rxm_odd_field |
+                (HALF == 0 ? rxm_even_q[phys*LANE_W+:LANE_W] : rxm_in_data_q[phys*LANE_W+:LANE_W]);
+          end
+        end
+        rxm_pair_even[LSB+:LANE_W] = rxm_even_field;
+        rxm_pair_odd[LSB+:LANE_W]  = rxm_odd_field;
+      end
+
+      // Each copy of the state drives its own quarter of the mask
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W-1:0] rxm_scr_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg  [LANE_W-1:0] rxm_mask_field;
+
+      assign rxm_scr_mask = sx_lif_scr_mask(rxm_scr_q);
+
+      always @* begin
+        if (rxm_mzero_q) begin
+          rxm_mask_field = {LANE_W{1'b0}};
+        end else if (rxm_mword0_q) begin
+          rxm_mask_field = SCR_WORD0[LSB+:LANE_W];
+        end else begin
+          rxm_mask_field = rxm_scr_mask[LSB+:LANE_W];
+        end
+      end
+
+      // Both emission registers are taken every cycle, because they are used
+      // only in the cycle after an emission.
+      always @(posedge clk) begin
+        if (rxm_hold_ld_q) begin
+          rxm_held_word_q[LSB+:LANE_W] <= rxm_pair_odd[LSB+:LANE_W];
+        end
+        rxm_emit_data_q[LSB+:LANE_W] <= rxm_emit_sel_q ? rxm_pair_even[LSB+:LANE_W] :
+            rxm_held_word_q[LSB+:LANE_W];
+        rxm_emit_mask_q[LSB+:LANE_W] <= rxm_mask_field;
+      end
+
     end
-  end
+  endgenerate
+
+  reg rxm_emit_valid_q;
+  reg rxm_emit_word0_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxm_emit_valid_q <= 1'b0;
       rxm_emit_word0_q <= 1'b0;
-      rxm_scr_state_q  <= SCR_STATE1;
-      rxm_descr_q      <= 1'b0;
     end else begin
       rxm_emit_valid_q <= rxm_emit && dsk_aligned;
       rxm_emit_word0_q <= rxm_emit_word0;
-      if (rxm_emit) begin
-        rxm_scr_state_q <= rxm_scr_next;
-        rxm_descr_q     <= rxm_descr;
-      end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Descrambling
+  // ---------------------------------------------------------------------------
+
+  reg [WORD_W-1:0] rxm_xor_q;
+  reg              rxm_xor_valid_q;
+  reg              rxm_xor_word0_q;
+
   always @(posedge clk) begin
-    if (rxm_emit) begin
-      rxm_emit_data_q <= rxm_odd_read ? rxm_pair_even : rxm_held_word_q;
-      rxm_emit_mask_q <= rxm_mask;
+    rxm_xor_q <= rxm_emit_data_q ^ rxm_emit_mask_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_xor_valid_q <= 1'b0;
+      rxm_xor_word0_q <= 1'b0;
+    end else begin
+      rxm_xor_valid_q <= rxm_emit_valid_q && dsk_aligned;
+      rxm_xor_word0_q <= rxm_emit_word0_q;
     end
   end
 
@@ -231,23 +339,24 @@ module sx_lif_rxm (
   // ---------------------------------------------------------------------------
 
   reg  [RATE_W-1:0] rxm_acc_q;
+  reg               rxm_tick_q;
   wire [  RATE_W:0] rxm_acc_sum;
-  wire              rxm_tick;
 
   assign rxm_acc_sum = {1'b0, rxm_acc_q} + {1'b0, RATE_INC};
-  assign rxm_tick    = rxm_acc_sum[RATE_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxm_acc_q <= {RATE_W{1'b0}};
+      rxm_acc_q  <= {RATE_W{1'b0}};
+      rxm_tick_q <= 1'b0;
     end else begin
-      rxm_acc_q <= rxm_acc_sum[RATE_W-1:0];
+      rxm_acc_q  <= rxm_acc_sum[RATE_W-1:0];
+      rxm_tick_q <= rxm_acc_sum[RATE_W];
     end
   end
 
-  // Data resumes at word 0 of an aligned frame after the fill of a loss. A
-  // fill tick in the cycle of the loss is not counted, so the fill is never
-  // short by the word already on its way.
+  // Data resumes at word 0 of an aligned frame after the fill of a loss. The
+  // mode is decided with the word in the emission register and applied one
+  // stage later, together with that word.
   reg               rxm_aligned_q;
   reg               rxm_mode_q;
   reg  [FILL_W-1:0] rxm_fill_cnt_q;
@@ -256,10 +365,10 @@ module sx_lif_rxm (
   wire              rxm_resume;
   wire              rxm_mode;
 
-  assign rxm_loss = rxm_aligned_q && !dsk_aligned;
+  assign rxm_loss      = rxm_aligned_q && !dsk_aligned;
   assign rxm_fill_done = (rxm_fill_cnt_q == FILL_WORDS);
-  assign rxm_resume = rxm_emit_valid_q && rxm_emit_word0_q && rxm_fill_done;
-  assign rxm_mode = dsk_aligned && (rxm_mode_q || rxm_resume);
+  assign rxm_resume    = rxm_emit_valid_q && rxm_emit_word0_q && rxm_fill_done;
+  assign rxm_mode      = dsk_aligned && (rxm_mode_q || rxm_resume);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,7 +380,7 @@ module sx_lif_rxm (
       rxm_mode_q    <= rxm_mode;
       if (rxm_loss) begin
         rxm_fill_cnt_q <= {FILL_W{1'b0}};
-      end else if (!rxm_mode && rxm_tick && !rxm_fill_done) begin
+      end else if (!rxm_mode_q && rxm_tick_q && !rxm_fill_done) begin
         rxm_fill_cnt_q <= rxm_fill_cnt_q + 1'b1;
       end
     end
@@ -283,31 +392,48 @@ module sx_lif_rxm (
 
   reg              rx_valid_q;
   reg              rx_sof_q;
+  reg              rx_data_mode_q;
   reg [WORD_W-1:0] rx_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_valid_q <= 1'b0;
-      rx_sof_q   <= 1'b0;
+      rx_valid_q     <= 1'b0;
+      rx_sof_q       <= 1'b0;
+      rx_data_mode_q <= 1'b0;
     end else begin
-      rx_valid_q <= rxm_mode ? rxm_emit_valid_q : rxm_tick;
-      rx_sof_q   <= rxm_mode && rxm_emit_valid_q && rxm_emit_word0_q;
+      rx_valid_q     <= rxm_mode_q ? rxm_xor_valid_q : rxm_tick_q;
+      rx_sof_q       <= rxm_mode_q && rxm_xor_valid_q && rxm_xor_word0_q;
+      rx_data_mode_q <= rxm_mode_q;
     end
   end
 
-  always @(posedge clk) begin
-    if (rxm_mode) begin
-      if (rxm_emit_valid_q) begin
-        rx_data_q <= rxm_emit_data_q ^ rxm_emit_mask_q;
+  generate
+    for (field = 0; field < FIELDS; field = field + 1) begin : g_out
+
+      localparam LSB = field * LANE_W;
+
+      reg rxm_mode_cp_q;
+
+      // Field copy of the mode
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxm_mode_cp_q <= 1'b0;
+        end else begin
+          rxm_mode_cp_q <= rxm_mode;
+        end
       end
-    end else if (rxm_tick) begin
-      rx_data_q <= FILL_WORD;
+
+      always @(posedge clk) begin
+        rx_data_q[LSB+:LANE_W] <= rxm_mode_cp_q ? rxm_xor_q[LSB+:LANE_W] : FILL_WORD[LSB+:LANE_W];
+      end
+
     end
-  end
+  endgenerate
 
   assign rx_data       = rx_data_q;
   assign rx_valid      = rx_valid_q;
   assign rx_sof        = rx_sof_q;
-  assign rxm_data_mode = rxm_mode_q;
+  assign rxm_data_mode = rx_data_mode_q;
 
 endmodule
