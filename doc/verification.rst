@@ -1,0 +1,350 @@
+==============================================================================
+Sardonyx-FEC verification and sign-off
+==============================================================================
+
+1 Design
+========
+
+Sardonyx-FEC is checked against one C reference model, which the Verilator
+testbenches call over DPI-C, and at the unit level against independent
+Python computations and the galois package. Unit testbenches exist for
+sx_bdc, sx_ilv with sx_syn, sx_itr, sx_dat with the RAM wrappers, sx_enc,
+the aligners, sx_csr and the transmit path. The receive-core testbench
+(``sx_rxc_tb``) runs sx_ilv, sx_syn, sx_itr and sx_dat from the aligned
+line stream to sys_rx, and the top-level testbench (``sx_top_tb``) runs the
+whole loop from sys_tx through the line back to sys_rx. Assertions sit in
+bound SystemVerilog checkers and are enabled in every run. Tests use fixed
+named seeds, and the receive-core and top-level tests start from random
+initial state.
+
+Every figure in this document names the make target that measured it. The
+simulation figures were taken on the RTL of this tree.
+
+2 Continuous integration
+========================
+
+``make ci`` is the test command, and ``.ci/run`` calls it from a clean
+clone after installing the Python packages (numpy and galois) and checking
+that every tool is present. A missing tool, file or report line fails the
+run. The steps of ``make ci`` are listed below.
+
+.. list-table:: Steps of make ci
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Target
+     - Content
+   * - ``lint``
+     - Verilator -Wall and slang on ``rtl/sx_top.f``
+   * - ``elab``
+     - Yosys structural checks of the whole design (no unintended latch,
+       combinational loop, undriven or multiply driven net)
+   * - ``test``
+     - every unit test and the top-level and receive-core tests of
+       section 3 and 4
+   * - ``formal``
+     - the SymbiYosys proofs of the main table in the formal proofs
+       datasheet
+   * - ``coverage``
+     - line, branch and cover-point coverage of the unit tests and a
+       top-level subset, as the RTL coverage datasheet describes
+   * - ``mutants``
+     - every live row of the mutant table (deliberate test bugs) on a copy
+       of the tree against its catching test
+
+From a clean clone with an empty HOME, ``.ci/run`` took 37 minutes on 8
+cores for this tree on an otherwise idle machine, and 44 minutes with two
+layouts and a synthesis beside it.
+
+3 Unit and top-level checks
+===========================
+
+The checks below are all in ``make test`` unless stated otherwise.
+
+.. list-table:: Unit and top-level checks
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Check
+     - Result
+     - Make target
+   * - generators and single-word decoding against the galois package,
+       encoded superframes close
+     - 24 passed
+     - ``test-code``
+   * - constant tables equal to the generator's output, A invertible, B
+       block-circulant
+     - passed
+     - ``test-tables``
+   * - sx_bdc against the model (every single error, doubles, triples, 4+
+       errors, shortened roots, residue mismatch)
+     - 20,096 passed
+     - ``test-bdc``
+   * - sx_bdc against independent galois vectors
+     - 6,982 passed
+     - ``test-bdc-smoke``
+   * - sx_ilv and sx_syn against an independent Python computation
+     - 9 runs passed
+     - ``test-ilvsyn``
+   * - sx_itr against an independent Python schedule, queue overflow,
+       same-bank bursts, read-out deadlines and late starts
+     - 206 passed
+     - ``test-itr``
+   * - sx_dat delay, gap restart, flip landing, and the RAM wrappers
+       (including both sides of the flop limits of sx_ram_2p)
+     - 23 passed
+     - ``test-dat``
+   * - sx_enc codeword closure and FEC fields against an independent Python
+       encoder
+     - 9 passed
+     - ``test-enc``
+   * - sx_enc late superframes (the 2,000-cycle pause, spans of
+       SX_TX_LATE_SPAN and one above, FEC off)
+     - 1 run, 12 superframes, 4 late, passed
+     - ``test-enc-late``
+   * - aligners and registers
+     - 46 and 13 passed
+     - ``test-aln``, ``test-csr``
+   * - aligner and register block leave reset with every output known
+       (Icarus, from X)
+     - passed
+     - ``test-xprop``
+   * - the whole sx_top netlist of this tree (980,630 cells and 393 macros,
+       linked from the unit netlists) leaves reset with every control
+       output known and answers the first APB read and write after reset as
+       specified, Icarus from X with the platform cell models
+     - passed, 45 checks over 46 edges, compile 3 min 52 s at 10.4 GB, run
+       1 min 24 s (outside CI)
+     - ``make gate-xprop``
+   * - top-level loop test with the glue, sx_csr, sx_aln_rx, sx_aln_tx,
+       sx_enc, sx_ilv and sx_syn netlists of this tree (183,666 cells),
+       sx_itr and sx_dat RTL, 4 superframes at BER 1e-3
+     - passed, 13,258 words each way equal to the model, every counter and
+       ALARM equal, 2,194 channel bit errors and 0 residual, build 9 min
+       53 s at 4.1 GB (outside CI)
+     - ``make gate-sim GATE_UNITS="sx_csr sx_aln_rx sx_aln_tx sx_enc sx_ilv
+       sx_syn"``
+   * - transmit path and receive aligner against the model
+     - 73 passed
+     - ``test-xchk``
+   * - receive core against the model (BER, bursts, bank, miscorrection,
+       flush and restart, fill columns, reset, gaps)
+     - every test passed
+     - ``tb-rxc-*``
+   * - syndrome invariant at every half-iteration boundary, each admitted
+       correction applied exactly once to data and both syndromes and a
+       refused one to none, output valid equal to input valid delayed by D
+       and D_enc, no flip outside the live words of its superframe
+     - bound SVA, held in every receive-core and top-level test, each shown
+       to fire on a planted fault (bound checkers datasheet)
+     - ``tb-rxc-*``, ``tb-top-*``
+   * - concurrent twins of the formal properties: correction FIFO order and
+       exactly-once, admission rank, push limits, room, deadline and
+       refusal count, flip queue order, level, landing and report, macro
+       words after stream writes and flips, syndrome read values, exact
+       delay of every sx_dat_dly
+     - bound SVA, held in ``test-itr``, ``test-dat``, ``test-ilvsyn``,
+       ``test-enc`` (delay only), the fifteen receive-core tests and the
+       eighteen top-level tests of ``make test`` (``tb-top-target4`` at
+       DEC_ENGINES 8), each shown to fire on a one-line planted fault
+       (bound checkers datasheet, known issue 7 of the README)
+     - ``test-itr``, ``test-dat``, ``test-ilvsyn``, ``test-enc``,
+       ``tb-rxc-*``, ``tb-top-*``
+   * - every ITERATIONS and DEC_ENGINES pair elaborates or is rejected as
+       the budget says
+     - 35 passed
+     - ``make params``
+   * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and
+       sx_dat_dly proved unbounded at the sizes listed in the formal proofs
+       datasheet, every cover reached
+     - 13 of 13 passed
+     - ``formal``
+   * - RTL coverage of the unit tests and a top-level subset, with the
+       cover points of the test plan
+     - 99.77 % of lines (869 of 871, the function bodies of
+       ``rtl/include`` counted), 100 % of branches (552 of 552), 22 of 22
+       cover points hit
+     - ``coverage``
+   * - mutants of every unit (deliberate test bugs,
+       ``dv/mutants/mutants.tsv``)
+     - 30 live rows: 29 killed, m14 proved equivalent with eqy, none
+       waived, 6 dropped because their lines are gone
+     - ``mutants``
+
+4 Late superframes, line stops and control edges
+================================================
+
+Late superframes, line stops and CTRL writes at their sampling edges are
+checked by the tests below at ITERATIONS 4 and DEC_ENGINES 4, all in ``make
+test`` apart from the parameter corners. The model takes the edge of every
+sampled word, so it applies the late-superframe limits and the CTRL
+capture edges of the interface specification. Each test compares every
+line_tx and sys_rx word, every counter and, at the top, ALARM with the
+model. The source of each test ends inside a superframe, which is
+therefore flushed on receive and late on transmit and is counted as such.
+The results are listed below.
+
+.. list-table:: Late-superframe, line-stop and control-edge tests
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Check
+     - Result
+     - Make target
+   * - receive core, line stopped for 3,000, 17,000 and 40,000 cycles
+       after a superframe's last word at BER 1e-3
+     - passed, the stopped superframe flushed, later words bit-exact
+     - ``tb-rxc-linestop-3000``, ``-17000``, ``-40000``
+   * - receive core, tE at t0 + SX_RX_FLUSH − 1 (decoded with nothing run,
+       9 skipped) and at t0 + SX_RX_FLUSH (flushed), a stop inside a
+       superframe (flushed), one half-iteration left with its scan, no
+       final scan
+     - passed, 17 skipped (9, 7 and 1) and 2 flushed as planned, UNCORR
+       rows of the one-half schedule counted
+     - ``tb-rxc-linestop-limits``
+   * - top, the same line stops and limits created by pausing sys_tx, BER
+       1e-3
+     - passed, words, counters and ALARM equal the model (17 skipped, 3
+       flushed)
+     - ``tb-top-linestop-3000``, ``-17000``, ``-40000``, ``-limits``
+   * - top, sys_tx paused 2,000 cycles after word 1,000, t2039 − t119 at
+       SX_TX_LATE_SPAN and one above, a superframe within SF_MAX, a late
+       superframe with FEC off, clean superframes after each
+     - passed, 4 late superframes counted, all 768 FEC fields of the 3
+       planned late ones zero, parity sent in the 5 others
+     - ``tb-top-txlate``
+   * - top, maximal gapping, RX_BYPASS and TX_FEC_EN written one edge
+       before, at and after their capture edges (n+3 and n+1), 16 writes
+       over 8 superframes at BER 1e-3
+     - passed, words, counters and ALARM equal the model
+     - ``tb-top-ctrledge``
+   * - top BER 1e-3 loop test at (ITERATIONS, DEC_ENGINES) = (2,2), (2,8),
+       (4,4), (6,6) and (6,8), and (6,2) rejected by the elaboration check
+     - passed at all five, each with 0 refused corrections and 0 residual
+       bits over 6 superframes at BER 1e-3, and (6,2) stopped by
+       ``sx_itr_illegal_parameter_pair``
+     - ``make tb-params`` (outside CI)
+
+5 BER curve
+===========
+
+The BER curve below was printed from RTL runs of the whole loop (4
+iterations, DEC_ENGINES 4) by ``make test-long`` (``tb-top-bercurve``). A
+failed superframe is one left with a residual error.
+
+==========  ===========  ==================  ===================  ===========
+Input BER   Superframes  Channel bit errors  Residual bit errors  Failed
+                                                                  superframes
+==========  ===========  ==================  ===================  ===========
+1e-4        20           1,032               0                    0
+2e-4        20           2,074               0                    0
+5e-4        20           5,193               0                    0
+1e-3        20           10,407              0                    0
+2e-3        20           20,839              0                    0
+3e-3        20           31,561              0                    0
+4e-3        22           45,865              4                    1
+==========  ===========  ==================  ===================  ===========
+
+6 Synthesis
+===========
+
+Synthesis was run unit by unit on the RTL of this tree with the scripts
+of ``make synth`` (``syn/synth.sh`` and ``syn/repair.sh`` per unit, then
+``syn/sta_top.sh``): Yosys with read_slang, ABC mapping to the ASAP7 RVT
+cells at the slow corner, platform macros as black boxes, OpenSTA at
+1,875 ps on data pins. The first slack is the netlist as mapped. The second
+follows a rough placement with OpenROAD repair_design, which buffers
+high-fanout nets but counts no wire capacitance, so it is optimistic. The
+repair figures of sx_itr, sx_dat and sx_aln_rx were taken on the same RTL
+in an earlier run (sx_itr with the decoder before its split into two
+leaves, which eqy proved equivalent). The results per unit are listed
+below, all measured by ``make synth``.
+
+=====================================  =======  ======  ======  ========  =============
+Unit                                   Cells    Flops   Macros  Slack as  Slack after
+                                                                mapped    repair_design
+                                                                (ps)      (ps)
+=====================================  =======  ======  ======  ========  =============
+sx_bdc                                 50,713   1,601   0       +917      +942
+sx_syn (MODE 0)                        48,143   7,428   64      +1,094    +1,121
+sx_ilv (TX 0)                          32,719   6,104   64      +918      +1,042
+sx_itr (with four sx_bdc)              363,912  25,629  0       +672      +845
+sx_dat                                 433,453  21,389  99      +190      +656
+sx_enc                                 88,372   15,066  162     +748      +576
+sx_aln_rx                              10,671   983     4       +303      +639
+sx_aln_tx                              453      278     0       +1,407    +1,407
+sx_csr                                 3,293    435     0       +633      +633
+sx_top, linked from the unit netlists  981,031  77,314  393     −815      not run
+=====================================  =======  ======  ======  ========  =============
+
+The 32-word RAMs of more than 512 bits sit in fakeregfile_32x46 macros,
+224 of them in the syndrome and interleaver stores. Before that change the
+design had 2.05 M cells as mapped (sx_syn 373,282, sx_ilv 353,318, sx_enc
+571,662). The worst path that starts at a register file is the Horner
+read-modify-write of sx_syn_lane, which arrives at 676 ps as mapped (218 ps
+of it the macro clock to output). The high-fanout registers that failed as
+mapped earlier (the write pointer of every cross-bank FIFO of sx_itr at
+−1,013 ps, the flip-queue lane entries and the bank flip bit of sx_dat at
+−1,054 ps, and the byte offset of sx_aln_rx at −272 ps) are now copied or
+decoded one cycle ahead, as the microarchitecture document describes in
+its sections 3, 7 and 8. sx_itr paid 51,412 cells for its copies.
+
+7 Whole-design timing
+=====================
+
+The whole design is timed by ``syn/sta_top.sh`` in ``make synth``. It
+builds a structural sx_top with the units as black boxes, links the unit
+netlists under it and runs one OpenSTA pass at the slow corner on data
+pins, with the port budgets of ``syn/pnr/sx.sdc`` at the chip pins. The
+worst slack per unit instance, taken at the unit's endpoints, is listed
+below. The run took 2 minutes 38 seconds and 4.0 GB.
+
+===================================  =======  ===========  ==================================
+Instance                             Cells    Worst slack  Start point of that path
+                                              as mapped
+                                              (ps)
+===================================  =======  ===========  ==================================
+u_csr                                3,293    −815         input penable
+u_aln_rx                             10,671   −437         a register of u_csr
+u_rxc.u_dat                          433,453  +190         inside u_rxc.u_dat
+u_rxc.u_syn                          48,143   +207         u_rxc.u_itr (crosses the boundary)
+u_rxc.u_itr                          363,912  +435         u_aln_rx (crosses the boundary)
+u_rxc.u_ilv                          32,719   +474         u_aln_rx (crosses the boundary)
+u_enc                                88,372   +748         inside u_enc
+u_aln_tx                             453      +1,219       input sys_tx_valid
+top glue (reset synchronizer, ties)  15
+total                                981,031  −815
+===================================  =======  ===========  ==================================
+
+8 Layout
+========
+
+Units were laid out with ``make pnr`` (OpenROAD-flow-scripts, WC and BC
+corners, 1,875 ps). Units above about 40,000 cells were laid out as their
+leaves. The units and leaves that passed are listed below, with the worst
+slack after extraction, all measured by ``make pnr``. sx_aln_rx,
+sx_dat_bank and sx_itr_xq were laid out on RTL before their last timing
+changes (copied or predecoded registers) and were not repeated. The units
+and leaves not laid out are listed with the reason in the physical design
+document, section 5.
+
+=======================  ===================  ===============  ===============  ================  ===
+Unit or leaf             Cells                WC setup / hold  BC setup / hold  Nets routed       DRC
+                                              (ps)             (ps)
+=======================  ===================  ===============  ===============  ================  ===
+sx_aln_tx                1,149                +1,085 / +20.5   +1,325 / +26.0   1,260 of 1,260    0
+sx_csr                   4,094                +473 / +16.8     +822 / +21.4     3,925 of 3,925    0
+sx_aln_rx (older RTL)    13,323 and 4 macros  +341 / +35.1     +1,095 / +1.4    12,715 of 12,715  0
+sx_dat_ptr               245                  +809 / +63.1     +983 / +41.2     196 of 196        0
+sx_dat_dly               1,868 and 3 macros   +1,252 / +20.1   +1,448 / +19.6   1,513 of 1,513    0
+sx_dat_bank (older RTL)  3,990 and 1 macro    +589 / +58.5     +1,086 / +15.0   3,983 of 3,983    0
+sx_dat_fq                8,749                +490 / +44.4     +1,048 / +34.1   8,598 of 8,598    0
+sx_itr_map               1,023                +966 / +35.0     +1,294 / +34.8   939 of 939        0
+sx_itr_sched             1,041                +939 / +32.2     +1,248 / +30.7   923 of 923        0
+sx_itr_scan              1,966                +1,033 / +69.9   +1,294 / +46.5   2,813 of 2,813    0
+sx_itr_adm               11,699               +613 / +2.5      +1,092 / +12.3   12,030 of 12,030  0
+sx_itr_xq (older RTL)    8,104                +547 / +87.1     +1,053 / +39.1   8,182 of 8,182    0
+sx_syn_lane              1,867 and 2 macros   +1,056 / +19.7   +1,220 / +3.9    1,768 of 1,768    0
+sx_ilv_wr                7,067                +619 / +16.7     +1,058 / +23.6   6,956 of 6,956    0
+sx_enc_mux               2,702                +836 / +49.9     +993 / +30.7     3,043 of 3,043    0
+=======================  ===================  ===============  ===============  ================  ===
