@@ -85,8 +85,9 @@ output delay, min    0 ps        the receiving flop's hold time is taken as
                                  zero
 port reference       flop clock  port delays are taken from the clock pin of
                      pin         the unit's first flop by name (see below)
-rst_n                false path  asserted asynchronously and released by
-                                 sx_rst_sync on a clock edge
+rst_n                port        driven by a flop of sx_rst_sync, so it
+                     budget      takes the input delays above, and its
+                                 recovery and removal are checked
 ===================  ==========  ============================================
 
 Port delays are referenced to the clock pin of one of the unit's own flops
@@ -98,12 +99,13 @@ hundreds of ports runs out of buffers. Before the clock tree is built the
 reference adds nothing, because clocks are ideal. The remaining skew
 between the reference flop and the others is repaired by the flow.
 
-The false path from rst_n also removes the recovery and removal checks of
-the asynchronous reset pins. The reset nets are unbuffered until placement,
-and the release can be timed only once a top-level reset tree exists,
-which it does not yet. The sum of the port budgets across a unit
-boundary is not checked by a unit layout. Section 6 times every boundary of
-the synthesized design.
+rst_n has no exception. It is timed like a data input, so the flow
+buffers the reset net during placement, and the recovery and removal
+checks of every flop with an asynchronous reset are part of the setup and
+hold slack of section 4 at both corners. The tree that carries the reset
+from sx_rst_sync to the units is built only at the top. The sum of the
+port budgets across a unit boundary is not checked by a unit layout.
+Section 6 times every boundary of the synthesized design.
 
 4 Layout results
 ================

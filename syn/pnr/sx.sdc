@@ -25,10 +25,13 @@ set sx_output_max 375
 set sx_input_min  30
 set sx_output_min 0
 
+# rst_n leaves a flop of sx_rst_sync, so it takes the same budget as the
+# data inputs and its recovery and removal are checked at every flop.
+set sx_data_in   [delete_from_list [all_inputs] [get_ports clk]]
+
 # Port delays are taken from the clock pin of one of the unit's own flops.
 # A neighbour's flop is clocked through a tree of about the same insertion
 # delay, so this keeps port hold checks from counting that tree as skew.
-set sx_data_in   [delete_from_list [all_inputs] [get_ports clk]]
 set sx_clock_pins {}
 foreach pin [all_registers -clock_pins] {
   lappend sx_clock_pins [get_full_name $pin]
@@ -45,13 +48,3 @@ set_input_delay  -max $sx_input_max  {*}$sx_port_clock $sx_data_in
 set_input_delay  -min $sx_input_min  {*}$sx_port_clock $sx_data_in
 set_output_delay -max $sx_output_max {*}$sx_port_clock [all_outputs]
 set_output_delay -min $sx_output_min {*}$sx_port_clock [all_outputs]
-
-# -----------------------------------------------------------------------------
-# Exceptions
-# -----------------------------------------------------------------------------
-# rst_n asserts asynchronously and is released by sx_rst_sync on a clock
-# edge, so no data path starts at it. Its recovery and removal are left out
-# because the unit reset nets are built as a tree only at the top.
-if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_false_path -from [get_ports rst_n]
-}
