@@ -55,7 +55,20 @@ Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
 Cores                     NUM_CORES = 3 by default (2 or 3 in the
                           runs of section 4)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, passed to
+                          repair_timing as -max_buffer_percent by
+                          ``syn/pnr/buffers.tcl`` (PRE_CTS_TCL and
+                          PRE_GLOBAL_ROUTE_TCL), flow default 20 elsewhere
 ========================  ===================================================
+
+Hold repair at the data pins of the fakeregfile_32x46 macros needs
+more buffers than the flow allows by default. The macros ask for 50 ps of
+hold, and their write data and address come straight from flops. The
+sx_ilv_store leaf stopped at the default limit (RSZ-0060 after 1,473
+buffers) with −71 ps of hold slack left at BC. sx_ilv, which contains
+64 of these macros, therefore raises the limit to the instance count, so
+hold repair can add the buffers it needs. The limit applies in the clock
+tree and global routing stages, where the flow repairs hold.
 
 The final report hook runs after extraction and writes
 ``6_corners.rpt``, which holds the worst setup and hold slack of each

@@ -65,4 +65,14 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Timing repair and reports
 # -----------------------------------------------------------------------------
 export SKIP_INCREMENTAL_REPAIR ?= 0
+
+# Timing repair stops at a share of the instance count in buffers. A unit
+# whose hold repair needs more sets BUFFER_PERCENT, which is passed to
+# repair_timing in the clock tree and global routing stages.
+ifneq ($($(PNR_UNIT)_BUFFER_PERCENT),)
+  export SX_MAX_BUFFER_PERCENT = $($(PNR_UNIT)_BUFFER_PERCENT)
+  export PRE_CTS_TCL           = $(SX_ROOT)/syn/pnr/buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL  = $(SX_ROOT)/syn/pnr/buffers.tcl
+endif
+
 export POST_FINAL_REPORT_TCL    = $(SX_ROOT)/syn/pnr/corners.tcl

@@ -3,7 +3,8 @@
 # =============================================================================
 # Each unit names its top module, its files below rtl/, its top parameters
 # and its core utilization in percent. ROM_BITS raises the synthesis limit
-# on inferred read-only memories.
+# on inferred read-only memories. BUFFER_PERCENT raises the buffer limit
+# of timing repair from the default of 20 % of the instance count.
 
 # -----------------------------------------------------------------------------
 # Whole units
@@ -19,6 +20,14 @@ sx_csr_UTIL     := 40
 sx_aln_rx_TOP   := sx_aln_rx
 sx_aln_rx_FILES := sx_aln_rx.v sx_ram_2p.v
 sx_aln_rx_UTIL  := 35
+
+# Receive interleaver, as instantiated in sx_rxc. Hold repair at the data
+# pins of its 64 register files needs more buffers than the default limit.
+sx_ilv_TOP            := sx_ilv
+sx_ilv_FILES          := sx_ilv.v sx_ilv_wr.v sx_ilv_rd.v sx_ilv_store.v sx_ram_2p.v
+sx_ilv_PARAMS         := TX 0
+sx_ilv_UTIL           := 30
+sx_ilv_BUFFER_PERCENT := 100
 
 # -----------------------------------------------------------------------------
 # Leaves of the large units
