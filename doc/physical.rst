@@ -55,7 +55,20 @@ Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
 Cores                     NUM_CORES = 3 by default (2 or 3 in the
                           runs of section 4)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, passed to
+                          repair_timing as -max_buffer_percent by
+                          ``syn/pnr/buffers.tcl`` (PRE_CTS_TCL and
+                          PRE_GLOBAL_ROUTE_TCL), flow default 20 elsewhere
 ========================  ===================================================
+
+Hold repair at the data pins of the fakeregfile_32x46 macros needs
+more buffers than the flow allows by default. The macros ask for 50 ps of
+hold, and their write data and address come straight from flops. The
+sx_ilv_store leaf stopped at the default limit (RSZ-0060 after 1,473
+buffers) with −71 ps of hold slack left at BC. sx_ilv, which contains
+64 of these macros, therefore raises the limit to the instance count, so
+hold repair can add the buffers it needs. The limit applies in the clock
+tree and global routing stages, where the flow repairs hold.
 
 The final report hook runs after extraction and writes
 ``6_corners.rpt``, which holds the worst setup and hold slack of each
@@ -85,8 +98,9 @@ output delay, min    0 ps        the receiving flop's hold time is taken as
                                  zero
 port reference       flop clock  port delays are taken from the clock pin of
                      pin         the unit's first flop by name (see below)
-rst_n                false path  asserted asynchronously and released by
-                                 sx_rst_sync on a clock edge
+rst_n                port        driven by a flop of sx_rst_sync, so it
+                     budget      takes the input delays above, and its
+                                 recovery and removal are checked
 ===================  ==========  ============================================
 
 Port delays are referenced to the clock pin of one of the unit's own flops
@@ -98,12 +112,13 @@ hundreds of ports runs out of buffers. Before the clock tree is built the
 reference adds nothing, because clocks are ideal. The remaining skew
 between the reference flop and the others is repaired by the flow.
 
-The false path from rst_n also removes the recovery and removal checks of
-the asynchronous reset pins. The reset nets are unbuffered until placement,
-and the release can be timed only once a top-level reset tree exists,
-which it does not yet. The sum of the port budgets across a unit
-boundary is not checked by a unit layout. Section 6 times every boundary of
-the synthesized design.
+rst_n has no exception. It is timed like a data input, so the flow
+buffers the reset net during placement, and the recovery and removal
+checks of every flop with an asynchronous reset are part of the setup and
+hold slack of section 4 at both corners. The tree that carries the reset
+from sx_rst_sync to the units is built only at the top. The sum of the
+port budgets across a unit boundary is not checked by a unit layout.
+Section 6 times every boundary of the synthesized design.
 
 4 Layout results
 ================
