@@ -5,6 +5,7 @@ rtl/sx_sync.v
 rtl/sx_lif_afifo.v
 rtl/sx_lif_rxq.v
 rtl/sx_lif_lane.v
+rtl/sx_lif_lane_srch.v
 rtl/sx_lif_dsk.v
 rtl/sx_lif_rxm.v
 rtl/sx_lif_tx.v
