@@ -39,6 +39,9 @@ module sx_lif_lane (
   localparam MISS_W = 3;
   localparam COUNT_IN_W = 64;
   localparam COUNT_W = 3;
+  localparam DIGIT_W = 2;
+  localparam DIGITS = OFFSET_W / DIGIT_W;
+  localparam SEL_W = 1 << DIGIT_W;
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] ST_HUNT = 2'd0;
@@ -55,6 +58,17 @@ module sx_lif_lane (
   localparam [MISS_W-1:0] MISS_LAST = SX_LIF_LOSS_MISSES - 1;
   localparam [ACT_W-1:0] ACT_LIMIT = SX_LIF_ACT_LIMIT;
   localparam [COUNT_W-1:0] COUNT_SAT = SX_LIF_FAS_TOL + 1;
+
+  // Offset as one-hot base-4 digits for the data shifter
+  function [DIGITS*SEL_W-1:0] offset_sel;
+    input [OFFSET_W-1:0] offset;
+    integer d;
+    begin
+      for (d = 0; d < DIGITS; d = d + 1) begin
+        offset_sel[SEL_W*d+:SEL_W] = {{(SEL_W - 1) {1'b0}}, 1'b1} << offset[DIGIT_W*d+:DIGIT_W];
+      end
+    end
+  endfunction
 
   // Ones of a vector, saturated just above the FAS tolerance, summed as a
   // balanced tree so that the depth is six small adds.
@@ -130,25 +144,26 @@ module sx_lif_lane (
   // Search
   // ---------------------------------------------------------------------------
 
-  reg  [OFFSET_W-1:0] lane_offset_q;
+  reg  [    OFFSET_W-1:0] lane_offset_q;
+  reg  [DIGITS*SEL_W-1:0] lane_offset_sel_q;
 
-  wire                srch_valid;
-  wire                srch_hit;
-  wire [OFFSET_W-1:0] srch_hit_offset;
-  wire [  MFAS_W-1:0] srch_hit_mfas;
-  wire [  LANE_W-1:0] srch_data;
+  wire                    srch_valid;
+  wire                    srch_hit;
+  wire [    OFFSET_W-1:0] srch_hit_offset;
+  wire [      MFAS_W-1:0] srch_hit_mfas;
+  wire [      LANE_W-1:0] srch_data;
 
   sx_lif_lane_srch u_srch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rxq_valid       (rxq_valid),
-      .rxq_data        (rxq_data),
-      .srch_lock_offset(lane_offset_q),
-      .srch_valid      (srch_valid),
-      .srch_hit        (srch_hit),
-      .srch_hit_offset (srch_hit_offset),
-      .srch_hit_mfas   (srch_hit_mfas),
-      .srch_data       (srch_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rxq_valid      (rxq_valid),
+      .rxq_data       (rxq_data),
+      .srch_lock_sel  (lane_offset_sel_q),
+      .srch_valid     (srch_valid),
+      .srch_hit       (srch_hit),
+      .srch_hit_offset(srch_hit_offset),
+      .srch_hit_mfas  (srch_hit_mfas),
+      .srch_data      (srch_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -258,19 +273,21 @@ module sx_lif_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_pos_q      <= POS_ZERO;
-      lane_offset_q   <= {OFFSET_W{1'b0}};
-      lane_mfas_exp_q <= {MFAS_W{1'b0}};
-      lane_miss_q     <= {MISS_W{1'b0}};
-      lane_pending_q  <= 1'b0;
+      lane_pos_q        <= POS_ZERO;
+      lane_offset_q     <= {OFFSET_W{1'b0}};
+      lane_offset_sel_q <= offset_sel({OFFSET_W{1'b0}});
+      lane_mfas_exp_q   <= {MFAS_W{1'b0}};
+      lane_miss_q       <= {MISS_W{1'b0}};
+      lane_pending_q    <= 1'b0;
     end else if (lane_restart) begin
       lane_miss_q    <= {MISS_W{1'b0}};
       lane_pending_q <= 1'b0;
     end else if (srch_valid) begin
       if (lane_take_s3) begin
-        lane_pos_q      <= POS_ONE;
-        lane_offset_q   <= srch_hit_offset;
-        lane_mfas_exp_q <= (srch_hit_mfas ^ lane_mfas_mask) + MFAS_STEP;
+        lane_pos_q        <= POS_ONE;
+        lane_offset_q     <= srch_hit_offset;
+        lane_offset_sel_q <= offset_sel(srch_hit_offset);
+        lane_mfas_exp_q   <= (srch_hit_mfas ^ lane_mfas_mask) + MFAS_STEP;
       end else begin
         lane_pos_q <= lane_at_last_s3 ? POS_ZERO : lane_pos_q + 1'b1;
         if (lane_at_zero_s3 && !lane_hunt_s3) begin
@@ -340,9 +357,7 @@ module sx_lif_lane (
   end
 
   always @(posedge clk) begin
-    if (srch_valid) begin
-      lane_data_q4 <= srch_data;
-    end
+    lane_data_q4 <= srch_data;
   end
 
   assign lane_valid = lane_valid_q4;

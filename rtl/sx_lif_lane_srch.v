@@ -7,7 +7,7 @@ module sx_lif_lane_srch (
     input  wire        rst_n,
     input  wire        rxq_valid,
     input  wire [63:0] rxq_data,
-    input  wire [ 5:0] srch_lock_offset,
+    input  wire [11:0] srch_lock_sel,
     output wire        srch_valid,
     output wire        srch_hit,
     output wire [ 5:0] srch_hit_offset,
@@ -29,6 +29,9 @@ module sx_lif_lane_srch (
   localparam DATA_FIELD_W = OFFSETS - 1 + LANE_W;
   localparam MFAS_FIELD_W = OFFSETS - 1 + MFAS_W;
   localparam MFAS_FIELD_TOP = DATA_FIELD_W - 1 - FAS_W;
+  localparam DIGIT_W = 2;
+  localparam DIGITS = OFFSET_W / DIGIT_W;
+  localparam SEL_W = 1 << DIGIT_W;
 
   genvar o;
   genvar k;
@@ -37,10 +40,11 @@ module sx_lif_lane_srch (
   // Stage 1 window
   // ---------------------------------------------------------------------------
 
-  // The current word is reset to zero so that the window of the first word
-  // after reset is defined. A FAS always starts in the previous word with a
-  // one, so the zero word never hits.
+  // Hits are masked until the previous word of the window is a word taken
+  // since reset, so the window registers need no reset.
   reg                     srch_valid_q1;
+  reg                     srch_word_ok_q1;
+  reg                     srch_prev_ok_q1;
   reg  [      LANE_W-1:0] srch_word_q1;
   reg  [      LANE_W-1:0] srch_prev_q1;
 
@@ -48,23 +52,26 @@ module sx_lif_lane_srch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      srch_valid_q1 <= 1'b0;
-      srch_word_q1  <= {LANE_W{1'b0}};
+      srch_valid_q1   <= 1'b0;
+      srch_word_ok_q1 <= 1'b0;
+      srch_prev_ok_q1 <= 1'b0;
     end else begin
       srch_valid_q1 <= rxq_valid;
       if (rxq_valid) begin
-        srch_word_q1 <= rxq_data;
+        srch_word_ok_q1 <= 1'b1;
+        srch_prev_ok_q1 <= srch_word_ok_q1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (rxq_valid) begin
+      srch_word_q1 <= rxq_data;
       srch_prev_q1 <= srch_word_q1;
     end
   end
 
-  // Bit 0 of the current word starts no aligned word before it is the
+  // Bit 0 of the current word starts an aligned word only once it is the
   // previous word, so the window stops at bit 1.
   assign srch_window_s1 = {srch_prev_q1, srch_word_q1[LANE_W-1:1]};
 
@@ -76,7 +83,8 @@ module sx_lif_lane_srch (
 
   generate
     for (o = 0; o < OFFSETS; o = o + 1) begin : g_offset
-      assign srch_hit_s1[o] = (srch_window_s1[DATA_FIELD_W-1-o-:FAS_W] == SX_LIF_FAS);
+      assign srch_hit_s1[o] = srch_prev_ok_q1 &&
+          (srch_window_s1[DATA_FIELD_W-1-o-:FAS_W] == SX_LIF_FAS);
     end
   endgenerate
 
@@ -84,6 +92,9 @@ module sx_lif_lane_srch (
   // Stage 2 hits and window
   // ---------------------------------------------------------------------------
 
+  // The window changes only with a new word, so the data registers of
+  // stages 2 and 3 load every cycle without an enable. They are read only
+  // with the valid of their stage.
   reg                    srch_valid_q2;
   reg [     OFFSETS-1:0] srch_hit_q2;
   reg [DATA_FIELD_W-1:0] srch_window_q2;
@@ -97,10 +108,8 @@ module sx_lif_lane_srch (
   end
 
   always @(posedge clk) begin
-    if (srch_valid_q1) begin
-      srch_hit_q2    <= srch_hit_s1;
-      srch_window_q2 <= srch_window_s1;
-    end
+    srch_hit_q2    <= srch_hit_s1;
+    srch_window_q2 <= srch_window_s1;
   end
 
   // ---------------------------------------------------------------------------
@@ -170,20 +179,29 @@ module sx_lif_lane_srch (
   // Offset shifters
   // ---------------------------------------------------------------------------
 
-  // Both shifters take the offset bit 5 first. The MFAS of the hit follows
-  // the encoder above, and the data word takes the offset in force.
+  // The MFAS of the hit takes the encoder bits as they settle, bit 5 first.
+  // The data word takes the locked offset as three one-hot base-4 digits,
+  // which maps to about half the cells of a binary shifter.
   wire [MFAS_FIELD_W-1:0] srch_mfas_shift_s2[0:OFFSET_W];
-  wire [DATA_FIELD_W-1:0] srch_data_shift_s2[0:OFFSET_W];
+  wire [DATA_FIELD_W-1:0] srch_data_shift_s2[  0:DIGITS];
 
   assign srch_mfas_shift_s2[OFFSET_W] = srch_window_q2[MFAS_FIELD_TOP-:MFAS_FIELD_W];
-  assign srch_data_shift_s2[OFFSET_W] = srch_window_q2;
+  assign srch_data_shift_s2[DIGITS]   = srch_window_q2;
 
   generate
-    for (k = OFFSET_W - 1; k >= 0; k = k - 1) begin : g_shift
+    for (k = OFFSET_W - 1; k >= 0; k = k - 1) begin : g_mfas_shift
       assign srch_mfas_shift_s2[k] = srch_lowest_s2[k] ?
           (srch_mfas_shift_s2[k+1] << (1 << k)) : srch_mfas_shift_s2[k+1];
-      assign srch_data_shift_s2[k] = srch_lock_offset[k] ?
-          (srch_data_shift_s2[k+1] << (1 << k)) : srch_data_shift_s2[k+1];
+    end
+
+    for (k = DIGITS - 1; k >= 0; k = k - 1) begin : g_data_shift
+      wire [       SEL_W-1:0] sel = srch_lock_sel[SEL_W*k+:SEL_W];
+      wire [DATA_FIELD_W-1:0] in = srch_data_shift_s2[k+1];
+
+      assign srch_data_shift_s2[k] = ({DATA_FIELD_W{sel[0]}} & in) |
+          ({DATA_FIELD_W{sel[1]}} & (in << (1 << (DIGIT_W * k)))) |
+          ({DATA_FIELD_W{sel[2]}} & (in << (2 << (DIGIT_W * k)))) |
+          ({DATA_FIELD_W{sel[3]}} & (in << (3 << (DIGIT_W * k))));
     end
   endgenerate
 
@@ -200,21 +218,16 @@ module sx_lif_lane_srch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srch_valid_q3 <= 1'b0;
-      srch_hit_q3   <= 1'b0;
     end else begin
       srch_valid_q3 <= srch_valid_q2;
-      if (srch_valid_q2) begin
-        srch_hit_q3 <= srch_any_s2;
-      end
     end
   end
 
   always @(posedge clk) begin
-    if (srch_valid_q2) begin
-      srch_offset_q3 <= srch_lowest_s2;
-      srch_mfas_q3   <= srch_mfas_shift_s2[0][MFAS_FIELD_W-1-:MFAS_W];
-      srch_data_q3   <= srch_data_shift_s2[0][DATA_FIELD_W-1-:LANE_W];
-    end
+    srch_hit_q3    <= srch_any_s2;
+    srch_offset_q3 <= srch_lowest_s2;
+    srch_mfas_q3   <= srch_mfas_shift_s2[0][MFAS_FIELD_W-1-:MFAS_W];
+    srch_data_q3   <= srch_data_shift_s2[0][DATA_FIELD_W-1-:LANE_W];
   end
 
   assign srch_valid = srch_valid_q3;
