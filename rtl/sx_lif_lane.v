@@ -128,6 +128,7 @@ module sx_lif_lane (
   wire              lane_restart;
   wire [MFAS_W-1:0] lane_mfas_mask;
 
+  // The enable resets to its CTRL reset value, so leaving reset is no change.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_descr_q <= 1'b1;
@@ -144,6 +145,9 @@ module sx_lif_lane (
   // Search
   // ---------------------------------------------------------------------------
 
+  // The shifter in stage 2 sees a new offset one or two words after the
+  // candidate that set it. No word in between is checked or passed on,
+  // because the next check is a marker period later and LOCK follows it.
   reg  [    OFFSET_W-1:0] lane_offset_q;
   reg  [DIGITS*SEL_W-1:0] lane_offset_sel_q;
 
@@ -356,6 +360,7 @@ module sx_lif_lane (
     end
   end
 
+  // data, read only with lane_valid
   always @(posedge clk) begin
     lane_data_q4 <= srch_data;
   end
