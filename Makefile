@@ -22,6 +22,7 @@ include dv/units/dat/dat.mk
 include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
 include dv/gate/gate.mk
+include dv/lif/lif.mk
 
 UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
               test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk

@@ -28,6 +28,8 @@ static struct {
     long long ber_from;
     long long ber_until;
     long long gap[LIF_LANES];
+    long long base_frame[LIF_RING_FRAMES];
+    long long base_word[LIF_RING_FRAMES];
     uint64_t rng;
     uint64_t noise_seed;
     long long bit_errors;
@@ -50,6 +52,7 @@ void lif_chan_init(uint64_t seed)
     ch.rng = seed;
     ch.noise_seed = lif_splitmix(&ch.rng);
     ch.ber_until = LLONG_MAX;
+    for (int slot = 0; slot < LIF_RING_FRAMES; slot++) ch.base_frame[slot] = -1;
     for (int lane = 0; lane < LIF_LANES; lane++) {
         ch.map[lane] = lane;
         ch.delay[lane] = 64 * ch.lag;
@@ -86,6 +89,11 @@ void lif_c_slip(int lane, int bits)
 void lif_chan_append(const uint64_t *lanes, long long meta)
 {
     int slot = (int)(ch.produced % CHAN_RING);
+    if (meta >= 0 && meta % LIF_FRAME_WORDS == 0) {
+        int frame_slot = (int)((meta / LIF_FRAME_WORDS) % LIF_RING_FRAMES);
+        ch.base_frame[frame_slot] = meta / LIF_FRAME_WORDS;
+        ch.base_word[frame_slot] = ch.produced;
+    }
     for (int lane = 0; lane < LIF_LANES; lane++) {
         ch.word[lane][slot] = lanes[lane];
         ch.meta[lane][slot] = meta;
@@ -258,21 +266,53 @@ double lif_c_word_time(int logical, long long word)
     return -1.0;
 }
 
-/* First marker word at or after word n on the logical lane of a lane */
+/* Channel word of word 0 of a frame, extrapolated for frames not yet sent */
+long long lif_c_frame_base(long long frame)
+{
+    long long known = lif_m_frames(ch.stream) - 1;
+    int slot;
+    if (frame < 0) return -1;
+    slot = (int)(frame % LIF_RING_FRAMES);
+    if (ch.base_frame[slot] == frame) return ch.base_word[slot];
+    for (long long back = known; back >= 0 && back > known - 4; back--) {
+        slot = (int)(back % LIF_RING_FRAMES);
+        if (ch.base_frame[slot] == back && frame > back)
+            return ch.base_word[slot] + (frame - back) * LIF_FRAME_WORDS;
+    }
+    return -1;
+}
+
+/* Frame carried by a channel word, -1 for fill */
+long long lif_c_frame_of(int logical, long long word)
+{
+    long long meta = fetch_meta(logical, word);
+    return meta < 0 ? -1 : meta / LIF_FRAME_WORDS;
+}
+
+/* Channel word of the first marker at or after channel word n on the
+ * logical lane of a lane */
 long long lif_c_marker_after(int lane, long long word)
 {
     int logical = ch.map[lane];
-    long long frame = floor_div(word + LIF_FRAME_WORDS - 1, LIF_FRAME_WORDS);
     long long known = lif_m_frames(ch.stream) - 1;
+    long long frame = -1;
     int base;
     if (known < 0) return -1;
     base = lif_m_frame_mfas(ch.stream, known);
+    for (long long back = known; back >= 0 && back > known - LIF_RING_FRAMES / 2; back--) {
+        long long start = lif_c_frame_base(back);
+        if (start >= 0 && start < word) {
+            frame = back + 1;
+            break;
+        }
+    }
+    if (frame < 0) return -1;
 
     /* Frames not sent yet continue the MFAS count */
     for (int step = 0; step < 4; step++, frame++) {
         int mfas = lif_m_frame_mfas(ch.stream, frame);
         if (mfas < 0) mfas = (int)((base + frame - known) & 0xFF);
-        if ((mfas & 3) == logical) return frame * LIF_FRAME_WORDS;
+        if ((mfas & 3) == logical) return lif_c_frame_base(frame);
     }
     return -1;
 }

@@ -16,8 +16,11 @@ lif_history lif_hist[LIF_STREAMS];
 static lif_source sources[LIF_STREAMS];
 static lif_tx tx0;
 static lif_tx gen;
-static int gen_emul_lane = -1;
-static int gen_emul_position = 0;
+#define LIF_EMULATIONS 16
+static long long emul_frame[LIF_EMULATIONS];
+static int emul_lane[LIF_EMULATIONS];
+static int emul_position[LIF_EMULATIONS];
+static int emul_count;
 
 /* ----------------------------------------------------------------------------
  * Random numbers
@@ -146,6 +149,11 @@ void lif_m_src_word(int source, svBitVecVal *data)
     if (src->position == LIF_FRAME_WORDS) source_frame(src);
     memcpy(data, src->frame[src->position], 32);
     src->position++;
+}
+
+int lif_m_src_mfas(int source)
+{
+    return sources[source].mfas;
 }
 
 /* The next frames of a source carry eight FAS bits inverted */
@@ -296,6 +304,20 @@ void lif_m_tx_drop(int count)
     if (tx0.head > tx0.tail) tx0.head = tx0.tail;
 }
 
+/* The core reset restarts the frame lock and empties the FIFO */
+void lif_m_tx_reset(void)
+{
+    tx0.state = LIF_HUNT;
+    tx0.count = 0;
+    tx0.misses = 0;
+    tx0.head = tx0.tail;
+}
+
+long long lif_m_tx_total(void)
+{
+    return tx0.tail;
+}
+
 int lif_m_tx_state(void)
 {
     return tx0.state;
@@ -309,18 +331,20 @@ int lif_m_tx_lock_losses(void)
 /* ----------------------------------------------------------------------------
  * Lane generator
  * ---------------------------------------------------------------------------- */
-/* Overwrite the lane word at the emulation position of the chosen logical
- * lane so that the lane carries the FAS there after scrambling. */
-static void gen_emulate(uint32_t (*frame)[8], int mfas, int scr)
+/* Overwrite a lane word of a generated frame so that its lane carries the
+ * FAS there after scrambling */
+static void gen_emulate(long long ord, uint32_t (*frame)[8], int mfas, int scr)
 {
     int word;
     int index;
-    if (gen_emul_lane < 0) return;
-    for (int t = 0; t < LIF_FAS_BITS; t++) {
-        int want = (int)((LIF_FAS >> (LIF_FAS_BITS - 1 - t)) & 1);
-        lif_lane_bit(mfas, gen_emul_lane, gen_emul_position, t, &word, &index);
-        if (scr) want ^= lif_get_bit(lif_scr[word], index);
-        if (lif_get_bit(frame[word], index) != want) lif_flip_bit(frame[word], index);
+    for (int entry = 0; entry < emul_count; entry++) {
+        if (emul_frame[entry] != ord) continue;
+        for (int t = 0; t < LIF_FAS_BITS; t++) {
+            int want = (int)((LIF_FAS >> (LIF_FAS_BITS - 1 - t)) & 1);
+            lif_lane_bit(mfas, emul_lane[entry], emul_position[entry], t, &word, &index);
+            if (scr) want ^= lif_get_bit(lif_scr[word], index);
+            if (lif_get_bit(frame[word], index) != want) lif_flip_bit(frame[word], index);
+        }
     }
 }
 
@@ -328,17 +352,20 @@ void lif_gen_frame(void)
 {
     lif_source *src = &sources[1];
     source_frame(src);
-    gen_emulate(src->frame, word_mfas(src->frame[0]), gen.scr_en);
+    gen_emulate(lif_hist[1].count, src->frame, word_mfas(src->frame[0]), gen.scr_en);
     for (int word = 0; word < LIF_FRAME_WORDS; word++) {
         gen.count = word;
         tx_send(&gen, src->frame[word], gen.scr_en);
     }
 }
 
-void lif_m_gen_emulate(int lane, int position)
+void lif_m_gen_emulate(long long frame, int lane, int position)
 {
-    gen_emul_lane = lane;
-    gen_emul_position = position;
+    if (emul_count == LIF_EMULATIONS) return;
+    emul_frame[emul_count] = frame;
+    emul_lane[emul_count] = lane;
+    emul_position[emul_count] = position;
+    emul_count++;
 }
 
 void lif_m_gen_scramble(int enable)
@@ -361,6 +388,15 @@ int lif_m_rx_expect(int stream, long long frame, int word, int descramble, svBit
                         (descramble ? lif_scr[word][part] : 0);
         data[part] = slot->data[word][part] ^ mask ^ slot->err[word][part];
     }
+    return 1;
+}
+
+/* Word w of frame f as it entered the transmitter */
+int lif_m_frame_word(int stream, long long frame, int word, svBitVecVal *data)
+{
+    lif_frame *slot = lif_frame_at(stream, frame);
+    if (slot == NULL || word < 0 || word >= LIF_FRAME_WORDS) return 0;
+    memcpy(data, slot->data[word], 32);
     return 1;
 }
 
@@ -432,6 +468,6 @@ void lif_m_init(long long seed)
     gen.stream = 1;
     gen.to_channel = 1;
     gen.scr_en = 1;
-    gen_emul_lane = -1;
+    emul_count = 0;
     lif_chan_init(lif_splitmix(&state));
 }

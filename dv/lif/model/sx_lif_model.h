@@ -32,7 +32,8 @@ void lif_m_scr_word(int word, svBitVecVal *mask);
 /* OTU source: 0 drives tx_data, 1 feeds the lane generator */
 void lif_m_src_word(int source, svBitVecVal *data);
 void lif_m_src_fas_error(int source, int frames);
-void lif_m_gen_emulate(int lane, int position);
+int lif_m_src_mfas(int source);
+void lif_m_gen_emulate(long long frame, int lane, int position);
 void lif_m_gen_scramble(int enable);
 
 /* Transmit model. push returns the number of entries queued. Each entry
@@ -43,10 +44,13 @@ int lif_m_tx_entries(void);
 int lif_m_tx_entry(int index, long long *lane0, long long *lane1, long long *lane2,
                    long long *lane3, long long *meta);
 void lif_m_tx_drop(int count);
+void lif_m_tx_reset(void);
+long long lif_m_tx_total(void);
 int lif_m_tx_state(void);
 int lif_m_tx_lock_losses(void);
 
 /* Receive expectations */
+int lif_m_frame_word(int stream, long long frame, int word, svBitVecVal *data);
 int lif_m_rx_expect(int stream, long long frame, int word, int descramble, svBitVecVal *data);
 long long lif_m_rx_identify(int stream, const svBitVecVal *data, int descramble, int *distance);
 int lif_m_frame_mfas(int stream, long long frame);
@@ -76,6 +80,8 @@ long long lif_c_position(int lane);
 long long lif_c_delay(int lane);
 double lif_c_word_time(int logical, long long word);
 long long lif_c_marker_after(int lane, long long word);
+long long lif_c_frame_base(long long frame);
+long long lif_c_frame_of(int logical, long long word);
 int lif_c_underrun(void);
 
 #ifdef __cplusplus

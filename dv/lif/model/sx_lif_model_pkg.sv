@@ -20,7 +20,9 @@ package sx_lif_model_pkg;
     input int source,
     input int frames
   );
+  import "DPI-C" function int lif_m_src_mfas(input int source);
   import "DPI-C" function void lif_m_gen_emulate(
+    input longint frame,
     input int lane,
     input int position
   );
@@ -39,12 +41,20 @@ package sx_lif_model_pkg;
     output longint meta
   );
   import "DPI-C" function void lif_m_tx_drop(input int count);
+  import "DPI-C" function void lif_m_tx_reset();
+  import "DPI-C" function longint lif_m_tx_total();
   import "DPI-C" function int lif_m_tx_state();
   import "DPI-C" function int lif_m_tx_lock_losses();
 
   // ---------------------------------------------------------------------------
   // Receive expectations
   // ---------------------------------------------------------------------------
+  import "DPI-C" function int lif_m_frame_word(
+    input int stream,
+    input longint frame,
+    input int word,
+    output bit [255:0] data
+  );
   import "DPI-C" function int lif_m_rx_expect(
     input int stream,
     input longint frame,
@@ -120,6 +130,11 @@ package sx_lif_model_pkg;
   );
   import "DPI-C" function longint lif_c_marker_after(
     input int lane,
+    input longint word
+  );
+  import "DPI-C" function longint lif_c_frame_base(input longint frame);
+  import "DPI-C" function longint lif_c_frame_of(
+    input int logical,
     input longint word
   );
   import "DPI-C" function int lif_c_underrun();

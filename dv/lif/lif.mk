@@ -1,0 +1,188 @@
+# =============================================================================
+# lif.mk : line interface lint, elaboration and tests
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+LIF_ROOT       ?= .
+LIF_BUILD      := $(LIF_ROOT)/build/lif
+LIF_DIR        := $(LIF_ROOT)/dv/lif
+LIF_JOBS       ?= $(shell nproc)
+LIF_BUILD_JOBS ?= 3
+
+lif_list        = $(addprefix $(LIF_ROOT)/,$(shell grep -v '^\s*//' $(1) | grep -v '^\s*$$'))
+LIF_RTL         = $(call lif_list,$(LIF_ROOT)/rtl/sx_lif_top.f)
+LIF_TOP_RTL     = $(sort $(call lif_list,$(LIF_ROOT)/rtl/sx_top.f) $(LIF_RTL))
+LIF_RAMS       := $(sort $(wildcard $(LIF_ROOT)/dv/ram_models/*.v))
+LIF_CHK         = $(sort $(wildcard $(LIF_ROOT)/dv/checkers/lif/*.sv))
+LIF_TOP_CHK     = $(sort $(wildcard $(LIF_ROOT)/dv/checkers/*.sv))
+LIF_INC        := -I$(LIF_ROOT)/rtl/include -I$(LIF_ROOT)/rtl/tables
+
+LIF_C          := $(abspath $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+                  $(LIF_ROOT)/dv/model/sx_model.c $(LIF_ROOT)/dv/model/sx_model_code.c \
+                  $(LIF_ROOT)/dv/tb/sx_tb_exit.cpp)
+LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_pkg.sv \
+                  $(LIF_DIR)/tb/sx_lif_tb_pkg.sv
+LIF_TB_DEPS    := $(LIF_PKGS) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
+
+LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
+                  --timescale 1ps/1fs --output-split-cfuncs 5000 \
+                  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(LIF_BUILD_JOBS) \
+                  $(LIF_INC) -I$(LIF_DIR)/tb \
+                  -CFLAGS "-O2 -I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)"
+LIF_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+10000000
+
+LIF_TB         := $(LIF_BUILD)/tb/Vsx_lif_tb
+LIF_LOOP       := $(LIF_BUILD)/loop/Vsx_lif_loop_tb
+LIF_CLI        := $(LIF_BUILD)/sx_lif_model_cli
+
+.PHONY: lint-lif elab-lif test-lif lif-build lif-tests
+
+# -----------------------------------------------------------------------------
+# Static checks
+# -----------------------------------------------------------------------------
+# UNUSEDPARAM is waived because every unit includes the shared constant file
+# and uses only some of its localparams.
+lint-lif:
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(LIF_INC) $(LIF_RTL) $(LIF_RAMS) --top-module sx_lif_top
+	slang --quiet $(LIF_INC) $(LIF_RTL) $(LIF_RAMS) --top sx_lif_top
+	@echo "lint-lif: verilator and slang clean on sx_lif_top"
+
+elab-lif:
+	bash $(LIF_DIR)/lif_elab.sh
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+$(LIF_CLI): $(wildcard $(LIF_DIR)/model/*.[ch])
+	@mkdir -p $(dir $@)
+	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -DSX_LIF_NO_SVDPI -I$(LIF_DIR)/model \
+	  $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+	  $(LIF_DIR)/model/sx_lif_model_cli.c -lm -o $@
+
+$(LIF_TB): $(LIF_TB_DEPS) $(LIF_RTL) $(LIF_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f
+	@mkdir -p $(dir $@)
+	verilator $(LIF_VFLAGS) --top-module sx_lif_tb -Mdir $(dir $@) -o Vsx_lif_tb \
+	  $(LIF_PKGS) $(LIF_CHK) $(LIF_DIR)/tb/sx_lif_tb.sv $(LIF_RTL) $(LIF_RAMS) $(LIF_C) \
+	  > $(dir $@)build.log 2>&1 || (tail -n 40 $(dir $@)build.log; exit 1)
+
+$(LIF_LOOP): $(LIF_TB_DEPS) $(LIF_TOP_RTL) $(LIF_CHK) $(LIF_TOP_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f
+	@mkdir -p $(dir $@)
+	verilator $(LIF_VFLAGS) --top-module sx_lif_loop_tb -Mdir $(dir $@) -o Vsx_lif_loop_tb \
+	  $(LIF_PKGS) $(LIF_TOP_CHK) $(LIF_CHK) $(LIF_DIR)/tb/sx_lif_loop_tb.sv $(LIF_TOP_RTL) \
+	  $(LIF_RAMS) $(LIF_C) > $(dir $@)build.log 2>&1 || (tail -n 40 $(dir $@)build.log; exit 1)
+
+# The two benches build one after the other, so that their compilers never
+# use more than LIF_BUILD_JOBS cores together.
+lif-build: $(LIF_CLI)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(LIF_TB)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory $(LIF_LOOP)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Each test is one run of a shared build, named by its plusargs.
+LIF_LANES      := 0 1 2 3
+LIF_PERMS      := $(shell seq 0 23)
+
+LIF_T_PERM     := $(addprefix lif-perm-,$(LIF_PERMS))
+LIF_T_SKEW     := $(addprefix lif-skew-late-,$(LIF_LANES)) $(addprefix lif-skew-early-,$(LIF_LANES)) \
+                  lif-skew-zero
+LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
+LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
+LIF_T_ONE      := lif-ber lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
+                  lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-fas-emul lif-self-loop
+LIF_T_LOOP     := lif-loop lif-li1 lif-li3
+LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
+                  $(LIF_T_PERM)
+
+.PHONY: $(LIF_TESTS)
+
+# Run one test: $(1) name, $(2) binary, $(3) plusargs
+define lif_run
+	@mkdir -p $(LIF_BUILD)/logs
+	@start=$$(date +%s); $(2) $(LIF_RUN_ARGS) $(3) > $(LIF_BUILD)/logs/$(1).log 2>&1; rc=$$?; \
+	  end=$$(date +%s); \
+	  if [ $$rc -eq 0 ]; then echo "$(1): passed ($$((end - start)) s) `tail -n 1 $(LIF_BUILD)/logs/$(1).log`"; \
+	  else echo "$(1): FAILED ($$((end - start)) s, exit $$rc) `tail -n 1 $(LIF_BUILD)/logs/$(1).log`"; \
+	       grep -m 5 '^FAIL' $(LIF_BUILD)/logs/$(1).log; fi; exit $$rc
+endef
+
+lif-model: $(LIF_CLI)
+	@$(LIF_CLI) > $(LIF_BUILD)/lif-model.log 2>&1 || (cat $(LIF_BUILD)/lif-model.log; exit 1)
+	@echo "lif-model: `tail -n 1 $(LIF_BUILD)/lif-model.log`"
+
+$(LIF_T_PERM): lif-perm-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=perm +PERM=$*)
+
+lif-skew-late-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=skew +LANE=$*)
+
+lif-skew-early-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=skewearly +LANE=$*)
+
+lif-skew-zero:
+	$(call lif_run,$@,$(LIF_TB),+TEST=skewzero)
+
+lif-li2-slip-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=slip +LANE=$*)
+
+lif-rst-lane-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=rstlane +LANE=$*)
+
+lif-ber:
+	$(call lif_run,$@,$(LIF_TB),+TEST=ber)
+
+lif-li5-stop:
+	$(call lif_run,$@,$(LIF_TB),+TEST=stop +LANE=1)
+
+lif-dup:
+	$(call lif_run,$@,$(LIF_TB),+TEST=dup)
+
+lif-skew-over:
+	$(call lif_run,$@,$(LIF_TB),+TEST=skewover +LANE=2)
+
+lif-li4-scroff:
+	$(call lif_run,$@,$(LIF_TB),+TEST=scroff)
+
+lif-li4-scrchange:
+	$(call lif_run,$@,$(LIF_TB),+TEST=scrchange)
+
+lif-li1-underflow:
+	$(call lif_run,$@,$(LIF_TB),+TEST=txunder)
+
+lif-overflow:
+	$(call lif_run,$@,$(LIF_TB),+TEST=txover)
+
+lif-rst-core:
+	$(call lif_run,$@,$(LIF_TB),+TEST=rstcore)
+
+lif-rst-tx:
+	$(call lif_run,$@,$(LIF_TB),+TEST=rsttx)
+
+lif-fas-emul:
+	$(call lif_run,$@,$(LIF_TB),+TEST=fasemul)
+
+lif-self-loop:
+	$(call lif_run,$@,$(LIF_TB),+TEST=loop)
+
+lif-loop:
+	$(call lif_run,$@,$(LIF_LOOP),+TEST=loop)
+
+lif-li1:
+	$(call lif_run,$@,$(LIF_LOOP),+TEST=li1)
+
+lif-li3:
+	$(call lif_run,$@,$(LIF_LOOP),+TEST=li3)
+
+# The longest runs are listed first, so that they start first.
+lif-tests:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j $(LIF_JOBS) --no-print-directory $(LIF_TESTS) \
+	  > $(LIF_BUILD)/test-lif.log 2>&1; rc=$$?; cat $(LIF_BUILD)/test-lif.log; \
+	  echo "test-lif: `grep -c ': passed' $(LIF_BUILD)/test-lif.log` passed, `grep -c ': FAILED' $(LIF_BUILD)/test-lif.log` failed"; \
+	  exit $$rc
+
+test-lif: lif-build
+	@mkdir -p $(LIF_BUILD)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory lif-tests
