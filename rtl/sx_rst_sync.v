@@ -11,7 +11,11 @@ module sx_rst_sync (
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
+  // The last stage drives asynchronous resets by design. Verilator flags
+  // the chain once small reset domains are inlined into one module.
+  /* verilator lint_off SYNCASYNCNET */
   reg [SX_RST_SYNC_DEPTH-1:0] rst_chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
