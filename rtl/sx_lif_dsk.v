@@ -211,8 +211,8 @@ module sx_lif_dsk (
     end
   end
 
-  // The first read is always a frame start, because every buffer begins
-  // with the word of frame F.
+  // Every buffer begins with the word of frame F, so the first read must be
+  // a frame start on all four lanes.
   assign dsk_rd_en = dsk_active && (&dsk_nonempty);
   assign dsk_first_read = dsk_rd_en && (dsk_state_q == ST_START);
   assign dsk_fc_err_now = dsk_rd_en && ((|dsk_rd_sof) || dsk_first_read) &&
