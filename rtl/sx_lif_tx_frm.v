@@ -70,10 +70,9 @@ module sx_lif_tx_frm (
     end
   end
 
+  // Data stages load every cycle and are qualified by their valid
   always @(posedge clk) begin
-    if (tx_valid) begin
-      txf_data_q1 <= tx_data;
-    end
+    txf_data_q1 <= tx_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -116,9 +115,7 @@ module sx_lif_tx_frm (
   end
 
   always @(posedge clk) begin
-    if (txf_valid_q1) begin
-      txf_data_q2 <= txf_data_q1;
-    end
+    txf_data_q2 <= txf_data_q1;
   end
 
   // ---------------------------------------------------------------------------
@@ -238,112 +235,144 @@ module sx_lif_tx_frm (
   end
 
   always @(posedge clk) begin
-    if (txf_valid_q2) begin
-      txf_data_q3 <= txf_data_q2;
-    end
+    txf_data_q3 <= txf_data_q2;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4 scrambler
-  // ---------------------------------------------------------------------------
-
-  wire [WORD_W-1:0] txf_mask_s4;
-  reg               txf_valid_q4;
-  reg               txf_send_q4;
-  reg               txf_odd_q4;
-  reg  [ IDX_W-1:0] txf_rot_q4;
-  reg  [WORD_W-1:0] txf_data_q4;
-
-  assign txf_mask_s4 = !txf_frame_scr_en_q3 ? {WORD_W{1'b0}} :
-      (txf_word_q3 == WORD_FIRST) ? SX_LIF_SCR_WORD0 : sx_lif_scr_mask(
-      txf_scr_state_q3
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txf_valid_q4 <= 1'b0;
-      txf_send_q4  <= 1'b0;
-      txf_odd_q4   <= 1'b0;
-      txf_rot_q4   <= {IDX_W{1'b0}};
-    end else begin
-      txf_valid_q4 <= txf_valid_q3;
-      if (txf_valid_q3) begin
-        txf_send_q4 <= txf_send_q3;
-        txf_odd_q4  <= txf_word_q3[0];
-        txf_rot_q4  <= txf_frame_rot_q3;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (txf_valid_q3) begin
-      txf_data_q4 <= txf_data_q3 ^ txf_mask_s4;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5 dealing
+  // Stages 4 and 5, one slice per lane
   // ---------------------------------------------------------------------------
 
   // The entry of word 2q needs the first lane word of every block of quad q,
   // two of which come with word 2q + 1. Every valid word therefore writes the
   // entry of the word before it: an odd word writes the first lane words of
   // its quad and parks the second ones, which the next valid word writes.
-  reg     [WORD_W-1:0] txf_first_s5;
-  reg     [WORD_W-1:0] txf_second_s5;
-  reg     [WORD_W-1:0] txf_even_q;
-  reg     [WORD_W-1:0] txf_park_q;
-  reg                  txf_wr_en_q5;
-  reg     [WORD_W-1:0] txf_wr_data_q5;
-  wire                 txf_pair_s5;
-
-  // Block j of the quad goes to logical lane (j + rotation) mod 4
-  integer              lane;
-  reg     [ IDX_W-1:0] block;
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      block = lane[IDX_W-1:0] - txf_rot_q4;
-      case (block)
-        2'd0: begin
-          txf_first_s5[lane*LANE_W+:LANE_W]  = txf_even_q[WORD_W-1-:LANE_W];
-          txf_second_s5[lane*LANE_W+:LANE_W] = txf_even_q[WORD_W-1-LANE_W-:LANE_W];
-        end
-        2'd1: begin
-          txf_first_s5[lane*LANE_W+:LANE_W]  = txf_even_q[2*LANE_W-1-:LANE_W];
-          txf_second_s5[lane*LANE_W+:LANE_W] = txf_even_q[LANE_W-1-:LANE_W];
-        end
-        2'd2: begin
-          txf_first_s5[lane*LANE_W+:LANE_W]  = txf_data_q4[WORD_W-1-:LANE_W];
-          txf_second_s5[lane*LANE_W+:LANE_W] = txf_data_q4[WORD_W-1-LANE_W-:LANE_W];
-        end
-        default: begin
-          txf_first_s5[lane*LANE_W+:LANE_W]  = txf_data_q4[2*LANE_W-1-:LANE_W];
-          txf_second_s5[lane*LANE_W+:LANE_W] = txf_data_q4[LANE_W-1-:LANE_W];
-        end
-      endcase
-    end
-  end
-
-  assign txf_pair_s5 = txf_send_q4 && txf_odd_q4;
+  reg               txf_valid_q4;
+  reg               txf_wr_en_q5;
+  wire [WORD_W-1:0] txf_data_q4;
+  wire [WORD_W-1:0] txf_even_q;
+  wire [WORD_W-1:0] txf_wr_data_q5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      txf_valid_q4 <= 1'b0;
       txf_wr_en_q5 <= 1'b0;
-      txf_park_q   <= SX_LIF_FILL_WORD;
     end else begin
+      txf_valid_q4 <= txf_valid_q3;
       txf_wr_en_q5 <= txf_valid_q4;
-      if (txf_valid_q4) begin
-        txf_park_q <= txf_pair_s5 ? txf_second_s5 : SX_LIF_FILL_WORD;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    if (txf_valid_q4) begin
-      txf_even_q     <= txf_data_q4;
-      txf_wr_data_q5 <= txf_pair_s5 ? txf_first_s5 : txf_park_q;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+
+      localparam LSB = lane * LANE_W;
+      localparam [IDX_W-1:0] LANE_INDEX = lane;
+
+      // Every lane keeps its own copy of the scrambler state and of the word
+      // controls. Merged, one flop would drive all 256 bits of a stage.
+      reg  [ SCR_W-1:0] scr_state_q3;
+      reg               scr_on_q3;
+      reg               scr_word0_q3;
+      // Only this lane's slice of the mask is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W-1:0] scr_mask_s4;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [LANE_W-1:0] mask_s4;
+      reg  [LANE_W-1:0] data_q4;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scr_state_q3 <= {SCR_W{1'b0}};
+          scr_on_q3    <= 1'b0;
+          scr_word0_q3 <= 1'b0;
+        end else if (txf_valid_q2) begin
+          scr_state_q3 <= txf_scr_state_s3;
+          scr_on_q3    <= (txf_word_s3 == WORD_FIRST) ? txf_scr_en_q2 : txf_frame_scr_en_q3;
+          scr_word0_q3 <= (txf_word_s3 == WORD_FIRST);
+        end
+      end
+
+      // Stage 4 scrambler
+      assign scr_mask_s4 = sx_lif_scr_mask(scr_state_q3);
+      assign mask_s4 = !scr_on_q3 ? {LANE_W{1'b0}} :
+          scr_word0_q3 ? SX_LIF_SCR_WORD0[LSB+:LANE_W] : scr_mask_s4[LSB+:LANE_W];
+
+      always @(posedge clk) begin
+        data_q4 <= txf_data_q3[LSB+:LANE_W] ^ mask_s4;
+      end
+
+      assign txf_data_q4[LSB+:LANE_W] = data_q4;
+
+      // Stage 4 dealing controls, one copy per lane
+      reg             valid_q4;
+      reg             pair_q4;
+      reg [IDX_W-1:0] block_q4;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_q4 <= 1'b0;
+          pair_q4  <= 1'b0;
+          block_q4 <= {IDX_W{1'b0}};
+        end else begin
+          valid_q4 <= txf_valid_q3;
+          if (txf_valid_q3) begin
+            pair_q4  <= txf_send_q3 && txf_word_q3[0];
+            block_q4 <= LANE_INDEX - txf_frame_rot_q3;
+          end
+        end
+      end
+
+      // Stage 5 dealing. Block j of the quad goes to logical lane
+      // (j + rotation) mod 4, and the even word of the pair is held.
+      reg [LANE_W-1:0] first_s5;
+      reg [LANE_W-1:0] second_s5;
+      reg [LANE_W-1:0] even_q;
+      reg [LANE_W-1:0] park_q;
+      reg [LANE_W-1:0] wr_data_q5;
+
+      always @(*) begin
+        case (block_q4)
+          2'd0: begin
+            first_s5  = txf_even_q[WORD_W-1-:LANE_W];
+            second_s5 = txf_even_q[WORD_W-1-LANE_W-:LANE_W];
+          end
+          2'd1: begin
+            first_s5  = txf_even_q[2*LANE_W-1-:LANE_W];
+            second_s5 = txf_even_q[LANE_W-1-:LANE_W];
+          end
+          2'd2: begin
+            first_s5  = txf_data_q4[WORD_W-1-:LANE_W];
+            second_s5 = txf_data_q4[WORD_W-1-LANE_W-:LANE_W];
+          end
+          default: begin
+            first_s5  = txf_data_q4[2*LANE_W-1-:LANE_W];
+            second_s5 = txf_data_q4[LANE_W-1-:LANE_W];
+          end
+        endcase
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          park_q <= SX_LIF_FILL_LANE;
+        end else if (valid_q4) begin
+          park_q <= pair_q4 ? second_s5 : SX_LIF_FILL_LANE;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (valid_q4) begin
+          even_q <= txf_data_q4[LSB+:LANE_W];
+        end
+        wr_data_q5 <= pair_q4 ? first_s5 : park_q;
+      end
+
+      assign txf_even_q[LSB+:LANE_W]     = even_q;
+      assign txf_wr_data_q5[LSB+:LANE_W] = wr_data_q5;
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Outputs
