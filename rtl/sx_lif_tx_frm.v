@@ -243,10 +243,13 @@ module sx_lif_tx_frm (
   // ---------------------------------------------------------------------------
 
   // The entry of word 2q needs the first lane word of every block of quad q,
-  // two of which come with word 2q + 1. Every valid word therefore writes the
-  // entry of the word before it: an odd word writes the first lane words of
-  // its quad and parks the second ones, which the next valid word writes.
-  reg               txf_valid_q4;
+  // two of which come with word 2q + 1. A sent even word is therefore held
+  // and writes nothing. Its odd partner writes the entry of word 2q at once
+  // and parks that of word 2q + 1, which is written one cycle later. A fill
+  // entry takes the later slot too, so that it never meets a pair.
+  reg               txf_pair_q4;
+  reg               txf_late_q4;
+  reg               txf_late_q5;
   reg               txf_wr_en_q5;
   wire [WORD_W-1:0] txf_data_q4;
   wire [WORD_W-1:0] txf_even_q;
@@ -254,11 +257,15 @@ module sx_lif_tx_frm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txf_valid_q4 <= 1'b0;
+      txf_pair_q4  <= 1'b0;
+      txf_late_q4  <= 1'b0;
+      txf_late_q5  <= 1'b0;
       txf_wr_en_q5 <= 1'b0;
     end else begin
-      txf_valid_q4 <= txf_valid_q3;
-      txf_wr_en_q5 <= txf_valid_q4;
+      txf_pair_q4  <= txf_valid_q3 && txf_send_q3 && txf_word_q3[0];
+      txf_late_q4  <= txf_valid_q3 && (!txf_send_q3 || txf_word_q3[0]);
+      txf_late_q5  <= txf_late_q4;
+      txf_wr_en_q5 <= txf_pair_q4 || txf_late_q5;
     end
   end
 
@@ -318,8 +325,8 @@ module sx_lif_tx_frm (
           block_q4 <= {IDX_W{1'b0}};
         end else begin
           valid_q4 <= txf_valid_q3;
+          pair_q4  <= txf_valid_q3 && txf_send_q3 && txf_word_q3[0];
           if (txf_valid_q3) begin
-            pair_q4  <= txf_send_q3 && txf_word_q3[0];
             block_q4 <= LANE_INDEX - txf_frame_rot_q3;
           end
         end

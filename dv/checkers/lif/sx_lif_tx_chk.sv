@@ -19,7 +19,7 @@ module sx_lif_tx_chk (
 );
 
   // verilog_format: off
-  // A word taken at edge E is written into the FIFO at edge E + 5
+  // The first entry of a word taken at edge E is written at edge E + 5
   localparam int ENTRY_LAT = 5;
   // A lane cycle is requested at most two synchronizer edges, the gray and
   // request registers and one clk phase after it, about 3.4 lane cycles
@@ -70,24 +70,47 @@ module sx_lif_tx_chk (
   // One entry per valid word
   // ===========================================================================
 
+  // The entries of a sent pair are written once its odd word is known, so an
+  // even word may wait for its partner. Every other entry leaves within
+  // ENTRY_LAT + 1 edges of its word.
   int unsigned core_cycles;
+  longint      words;
+  longint      entries;
+  longint      words_now;
+  longint      entries_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_cycles <= 0;
-    end else if (core_cycles < ENTRY_LAT) begin
-      core_cycles <= core_cycles + 1;
+      words       <= 0;
+      entries     <= 0;
+    end else begin
+      if (core_cycles <= ENTRY_LAT) core_cycles <= core_cycles + 1;
+      words   <= words_now;
+      entries <= entries_now;
     end
   end
 
-  a_entry_per_word :
+  assign words_now   = words + longint'(tx_valid);
+  assign entries_now = entries + longint'(txf_wr_en);
+
+  a_entry_after_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_cycles >= ENTRY_LAT |-> txf_wr_en == $past(
-      tx_valid, ENTRY_LAT
+      core_cycles > ENTRY_LAT |-> entries_now <= $past(
+      words_now, ENTRY_LAT
   ))
   else
     $error(
-        "a_entry_per_word: entry write %0b for valid %0b", txf_wr_en, $past(tx_valid, ENTRY_LAT)
+        "a_entry_after_word: %0d entries for %0d words", entries_now, $past(words_now, ENTRY_LAT)
+    );
+
+  a_entry_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n) core_cycles > ENTRY_LAT |-> $past(
+      words_now, ENTRY_LAT + 1
+  ) - entries_now <= 1)
+  else
+    $error(
+        "a_entry_per_word: %0d entries for %0d words", entries_now, $past(words_now, ENTRY_LAT + 1)
     );
 
   a_entry_gate :
@@ -99,8 +122,10 @@ module sx_lif_tx_chk (
   // Lane fill
   // ===========================================================================
 
+  // Checked from the second edge in reset. A reset that is low from time zero
+  // reaches the flops only at their first edge in simulation.
   a_fill_in_reset :
-  assert property (@(posedge tx_lane_clk) !tx_lane_rst_n |-> tx_lane_data == FILL_ENTRY)
+  assert property (@(posedge tx_lane_clk) !tx_lane_rst_n |=> !tx_lane_rst_n |-> tx_lane_data == FILL_ENTRY)
   else $error("a_fill_in_reset: lane data not fill in reset");
 
   a_fill_unless_read :
