@@ -142,6 +142,7 @@ module sx_lif_loop_tb;
   longint          req_skew_min;
   longint          req_skew_max;
   bit              req_skew_on;
+  longint          req_skew_from;
   longint          compared_top_tx;
   longint          compared_top_rx;
 
@@ -301,7 +302,7 @@ module sx_lif_loop_tb;
       words_taken++;
     end
     if (active && tx_req) tx_reqs++;
-    if (active && req_skew_on) begin
+    if (active && req_skew_on && cycle > req_skew_from) begin
       if (tx_lane_cycles - tx_reqs < req_skew_min) req_skew_min = tx_lane_cycles - tx_reqs;
       if (tx_lane_cycles - tx_reqs > req_skew_max) req_skew_max = tx_lane_cycles - tx_reqs;
     end
@@ -444,6 +445,9 @@ module sx_lif_loop_tb;
     tally.check("receive latency within the bound", rxc.latency_max <= real'(SX_LIF_RX_LAT_MAX),
                 $sformatf("%0.1f cycles", rxc.latency_max));
     tally.check("channel never ran dry", lif_c_underrun() == 0, "");
+    tally.check("tx_req count follows the transmit lane cycles", req_skew_max >= req_skew_min &&
+                req_skew_max - req_skew_min <= SX_LIF_TX_JITTER,
+                $sformatf("lane cycles less requests %0d to %0d", req_skew_min, req_skew_max));
     $display("sx_lif_top STATUS 0x%h ALARM 0x%h, sx_top CNT_DECODED %0d", apb.by_tag["status"].rdata,
              apb.by_tag["alarm"].rdata, decoded);
     report();
@@ -503,6 +507,7 @@ module sx_lif_loop_tb;
     rst_n <= 1'b1;
     while (!active) @(posedge clk);
     req_skew_on = 1'b1;
+    req_skew_from = cycle + 2000;
 
     // First aligned data, then errors on every lane
     wait_data(30);

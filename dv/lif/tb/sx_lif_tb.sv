@@ -97,6 +97,7 @@ module sx_lif_tb;
   longint          req_skew_min;
   longint          req_skew_max;
   bit              req_skew_on;
+  longint          req_skew_from;
   bit              tx_rst_arm;
   longint          tx_total_at_reset;
   bit        [31:0] status_log [$];
@@ -159,7 +160,7 @@ module sx_lif_tb;
       words_taken++;
     end
     if (active && tx_req) tx_reqs++;
-    if (active && req_skew_on) begin
+    if (active && req_skew_on && cycle > req_skew_from) begin
       if (tx_lane_cycles - tx_reqs < req_skew_min) req_skew_min = tx_lane_cycles - tx_reqs;
       if (tx_lane_cycles - tx_reqs > req_skew_max) req_skew_max = tx_lane_cycles - tx_reqs;
     end
@@ -294,6 +295,7 @@ module sx_lif_tb;
     rst_n <= 1'b1;
     while (!active) @(posedge clk);
     req_skew_on = 1'b1;
+    req_skew_from = cycle + 2000;
   endtask
 
   task automatic core_reset(int cycles);
@@ -312,6 +314,7 @@ module sx_lif_tb;
     rst_n <= 1'b1;
     while (!active) @(posedge clk);
     req_skew_on  = 1'b1;
+    req_skew_from = cycle + 2000;
     req_skew_min = 1 << 30;
     req_skew_max = -(1 << 30);
   endtask
@@ -403,6 +406,9 @@ module sx_lif_tb;
     tally.check("pready low in core reset", pready_in_reset == 0, $sformatf("%0d edges", pready_in_reset));
     tally.check("tx_req low in core reset", req_in_reset == 0, $sformatf("%0d edges", req_in_reset));
     tally.check("channel never ran dry", lif_c_underrun() == 0, "");
+    tally.check("tx_req count follows the transmit lane cycles", req_skew_max >= req_skew_min &&
+                req_skew_max - req_skew_min <= SX_LIF_TX_JITTER,
+                $sformatf("lane cycles less requests %0d to %0d", req_skew_min, req_skew_max));
     tally.check("rx words compared", rxc.compared > 0, $sformatf("%0d", rxc.compared));
     tally.check("tx lane words compared", txc.data_matched > 0, $sformatf("%0d", txc.data_matched));
   endtask

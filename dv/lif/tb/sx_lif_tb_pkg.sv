@@ -212,7 +212,7 @@ package sx_lif_tb_pkg;
     longint  last_valid_cycle;
     longint  longest_gap;
     longint  fill_cycles;
-    bit      fill_ring[1024];
+    bit      fill_ring[1040];
     int      fill_ring_count;
     longint  fill_bad_windows;
 
@@ -261,24 +261,24 @@ package sx_lif_tb_pkg;
       allowed_losses++;
     endfunction
 
+    // Any 1,024 cycles of fill hold the floor or the ceiling of 1,024 times
+    // the accumulator rate. Windows end 16 cycles back, so that the switch to
+    // aligned data is left out.
     function void fill_rate(longint cycle, bit valid);
-      int slot;
-      int count;
       int low;
       int high;
-      slot            = int'(fill_cycles % 1024);
-      fill_ring[slot] = valid;
+      fill_ring[int'(fill_cycles % 1040)] = valid;
       fill_cycles++;
-      if (fill_cycles < 1024 + 16) return;
-      count = 0;
-      foreach (fill_ring[index]) count += fill_ring[index];
+      if (fill_cycles > 16) fill_ring_count += fill_ring[int'((fill_cycles - 17) % 1040)];
+      if (fill_cycles > 1040) fill_ring_count -= fill_ring[int'((fill_cycles - 1041) % 1040)];
+      if (fill_cycles < 1040) return;
       low  = (1024 * SX_LIF_RATE_INC) / RATE_ONE;
       high = low + 1;
-      if (count < low || count > high) begin
+      if (fill_ring_count < low || fill_ring_count > high) begin
         fill_bad_windows++;
         tally.check({name, " fill rate"}, 1'b0,
                     $sformatf("cycle %0d: %0d words in 1,024 cycles, accumulator gives %0d or %0d",
-                              cycle, count, low, high));
+                              cycle - 16, fill_ring_count, low, high));
       end else tally.pass({name, " fill rate"});
     endfunction
 
@@ -475,6 +475,7 @@ package sx_lif_tb_pkg;
         lif_m_tx_drop(1);
         matched++;
         if (meta >= 0) data_matched++;
+        if (meta >= 0 && data_matched > 64) level_on = 1'b1;
         in_gap = 1'b0;
         level  = lif_m_tx_entries();
         if (level_on) begin

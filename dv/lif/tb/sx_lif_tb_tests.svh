@@ -189,15 +189,33 @@ task automatic test_dup();
   wait_apb();
   tally.check("LANE_MAP shows the duplicate", apb.by_tag["dup_map"].rdata == 32'hE0,
               $sformatf("0x%h", apb.by_tag["dup_map"].rdata));
+  // A clearing write meets an alarm that is set again at once
+  void'(apb.write(A_ALARM, 32'h1 << AL_DUP_LANE));
+  void'(apb.read(A_ALARM, "dup_alarm"));
+  wait_apb();
+  tally.check("DUP_LANE stays set while the duplicate lasts", apb.by_tag["dup_alarm"].rdata[AL_DUP_LANE],
+              $sformatf("ALARM 0x%h", apb.by_tag["dup_alarm"].rdata));
   map[1] = 1;
   lif_c_map(1, 1);
   t_fix       = $realtime;
   poll_period = 0;
   wait_data("alignment after the duplicate is removed", t_fix, 0.0, 40.0);
   wait_frames(2.0);
-  exp_alarm[AL_DUP_LANE]  = 1'b1;
-  exp_alarm[AL_LANE_LOSS+1] = 1'b1;
-  alarm_care[AL_LANE_SLIP+1] = 1'b0;
+  void'(apb.read(A_ALARM, "after_fix"));
+  wait_apb();
+  tally.check("alarms after the duplicate is removed",
+              (apb.by_tag["after_fix"].rdata & ~(32'h1 << (AL_LANE_SLIP + 1))) ==
+              ((32'h1 << AL_DUP_LANE) | (32'h1 << (AL_LANE_LOSS + 1))),
+              $sformatf("ALARM 0x%h, expected DUP_LANE and LANE_LOSS of lane 1, LANE_SLIP of lane 1 free",
+                        apb.by_tag["after_fix"].rdata));
+
+  // Sticky alarms clear once their cause has gone
+  void'(apb.write(A_ALARM, 32'hFFFF_FFFF));
+  void'(apb.read(A_ALARM, "cleared"));
+  wait_apb();
+  tally.check("ALARM cleared by writing ones", apb.by_tag["cleared"].rdata == 0,
+              $sformatf("0x%h", apb.by_tag["cleared"].rdata));
+
   exp_mode[CNT_BAD0+1]    = EXP_ANY;
   exp_mode[CNT_SLIP0+1]   = EXP_ANY;
 endtask
@@ -299,6 +317,11 @@ task automatic test_rstcore();
   wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
   wait_frames(2.0);
 
+  // An underflow before the reset leaves an alarm and a count to clear
+  txc.allowed_gap_runs = 1;
+  src_pause            = 40;
+  wait_frames(1.0);
+
   // An access caught by the reset is dropped by the master too
   wait_apb();
   void'(apb.read(A_ID, "caught"));
@@ -325,6 +348,7 @@ task automatic test_rstcore();
   req_skew_min = 1 << 30;
   req_skew_max = -(1 << 30);
   req_skew_on  = 1'b1;
+  req_skew_from = cycle + 2000;
   wait_cycles(4);
   wait_apb();
   tally.check("APB read in the first cycle after the core reset", apb.by_tag["first_read"].done &&
@@ -413,6 +437,7 @@ task automatic test_rsttx();
   req_skew_min   = 1 << 30;
   req_skew_max   = -(1 << 30);
   req_skew_on    = 1'b1;
+  req_skew_from = cycle + 2000;
   wait_frames(3.0);
   poll_period = 0;
   kept    = 1'b1;
