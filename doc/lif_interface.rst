@@ -331,10 +331,13 @@ cycles and never gains or loses a request over time. The source uses
 tx_req as its valid. With sx_top, the ODU source drives sys_tx_valid from
 tx_req, and line_tx_valid then reaches tx_valid as tx_req delayed by D_enc.
 
-The input contract is that tx_valid equals tx_req delayed by a constant
-number of cycles, within SX_LIF_TX_JITTER = 4 words of it at any time. A
-source that keeps the contract never underflows or overflows the transmit
-FIFO.
+The input contract is that tx_valid equals tx_req delayed by a number of
+cycles that may wander over time, so that the count of valid words stays
+within a band of SX_LIF_TX_JITTER = 4 words (peak to peak) around the count
+of requests delayed by a constant. A source that keeps the contract never
+underflows or overflows the transmit FIFO, because the lane side starts at
+nine or ten entries (eight, seen two lane cycles late) and the FIFO holds
+sixteen.
 
 6.2 Frame lock
 --------------
@@ -363,10 +366,11 @@ Each frame is scrambled when CTRL.TX_SCR_EN, sampled with the frame's word
 rotation. Blocks are dealt as in section 4, so word pair 2q and 2q + 1
 carries block q of every logical lane. The transmit FIFO holds
 SX_LIF_TXQ_DEPTH = 16 entries of four lane words (4,096 bits of flops), one
-lane word for each lane. Every valid input word writes exactly one entry, a
-fixed number of cycles after it: in LOCK, the entry of word 2q holds the
-first lane word of each lane's block q and the entry of word 2q + 1 the
-second. Outside LOCK the entry holds SX_LIF_FILL_LANE (all ones) on every
+lane word for each lane. Every valid input word writes exactly one entry.
+The entries of a word pair are written once its odd word has arrived, the
+entry of word 2q five edges after word 2q + 1 is sampled and the entry of
+word 2q + 1 one edge later. In LOCK, the entry of word 2q holds the first
+lane word of each lane's block q and the entry of word 2q + 1 the second. Outside LOCK the entry holds SX_LIF_FILL_LANE (all ones) on every
 lane. Logical lane k leaves on tx_lane_data lane k. All four lanes are
 read from one entry on the same edge, so the transmit lanes carry no skew.
 
