@@ -114,8 +114,8 @@ module sx_lif_tb;
   bit        [31:0] status_care;
   bit        [31:0] exp_alarm;
   bit        [31:0] alarm_care;
-  longint          exp_count      [CNT_COUNT];
-  int              exp_mode       [CNT_COUNT];
+  longint          exp_count      [LIF_CNT_COUNT];
+  int              exp_mode       [LIF_CNT_COUNT];
   bit              check_map;
   bit              check_skew;
   int              map            [4];
@@ -305,7 +305,7 @@ module sx_lif_tb;
     rxc.allowed_losses = 0;
     lif_m_tx_reset();
     txc.synced       = 1'b0;
-    ctrl_q           = CTRL_RESET[1:0];
+    ctrl_q           = LIF_CTRL_RESET[1:0];
     core_end         = 0.0;
     req_skew_on      = 1'b0;
     tx_reqs          = 0;
@@ -351,11 +351,11 @@ module sx_lif_tb;
     void'(apb.read(A_LANE_MAP, "map"));
     void'(apb.read(A_SKEW, "skew"));
     void'(apb.read(A_ALARM, "alarm"));
-    for (int index = 0; index < CNT_COUNT; index++) void'(apb.read(counter_addr(index), counter_label(index)));
+    for (int index = 0; index < LIF_CNT_COUNT; index++) void'(apb.read(counter_addr(index), counter_label(index)));
     void'(apb.read(A_UNMAPPED, "unmapped"));
     wait_apb();
 
-    tally.check("ID register", apb.by_tag["id"].rdata == ID_VALUE, $sformatf("0x%h", apb.by_tag["id"].rdata));
+    tally.check("ID register", apb.by_tag["id"].rdata == LIF_ID_VALUE, $sformatf("0x%h", apb.by_tag["id"].rdata));
     tally.check("CTRL register", apb.by_tag["ctrl"].rdata == {30'd0, ctrl_q},
                 $sformatf("0x%h expected 0x%h", apb.by_tag["ctrl"].rdata, ctrl_q));
     tally.check("unmapped address error", apb.by_tag["unmapped"].slverr && apb.by_tag["unmapped"].rdata == 0,
@@ -386,7 +386,7 @@ module sx_lif_tb;
         $display("SKEW lane %0d: %0d words, channel skew %0d words", lane, value, expected_skew);
       end
     end
-    for (int index = 0; index < CNT_COUNT; index++) begin
+    for (int index = 0; index < LIF_CNT_COUNT; index++) begin
       dut_count = longint'(apb.by_tag[counter_label(index)].rdata);
       case (exp_mode[index])
         EXP_EXACT:    ok = dut_count == exp_count[index];

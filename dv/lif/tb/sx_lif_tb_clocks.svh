@@ -30,8 +30,13 @@ longint tx_data_in_reset;
 longint tx_pushed;
 longint tx_gaps_seen;
 
-initial clk = 1'b0;
-always #(CORE_PERIOD / 2.0) clk = ~clk;
+// Every clock starts a few nanoseconds into the reset
+initial begin
+  clk = 1'b0;
+  wait (clocks_go);
+  #(5000.0);
+  forever #(CORE_PERIOD / 2.0) clk = ~clk;
+end
 
 function automatic real jitter_at(int index);
   if (jitter == 0.0) return 0.0;
@@ -60,10 +65,14 @@ for (genvar lane = 0; lane < 4; lane++) begin : g_rx_lane
     int     edges_out;
     lane_clk   = 1'b0;
     lane_word  = '0;
-    lane_rst_n = 1'b0;
+    lane_rst_n = 1'b1;
     edges_out  = 0;
+
+    // The lane reset falls with the core reset, so that the asynchronous
+    // resets see an edge before the first clock edge
     wait (clocks_go);
-    base   = $realtime + rx_phase[lane];
+    lane_rst_n = 1'b0;
+    base   = $realtime + 5000.0 + rx_phase[lane];
     k      = 0;
     t_edge = base;
     forever begin
@@ -104,10 +113,11 @@ initial begin
   int         edges_out;
   bit         in_reset;
   tx_lane_clk  = 1'b0;
-  tx_rst_drive = 1'b0;
+  tx_rst_drive = 1'b1;
   edges_out    = 0;
   wait (clocks_go);
-  base   = $realtime + tx_phase;
+  tx_rst_drive = 1'b0;
+  base   = $realtime + 5000.0 + tx_phase;
   k      = 0;
   t_edge = base;
   forever begin

@@ -30,8 +30,8 @@ package sx_lif_tb_pkg;
   localparam bit [11:0] A_OVERFLOW    = 12'h054;
   localparam bit [11:0] A_UNMAPPED    = 12'h018;
 
-  localparam bit [31:0] ID_VALUE      = 32'h5358_4C49;
-  localparam bit [31:0] CTRL_RESET    = 32'h0000_0003;
+  localparam bit [31:0] LIF_ID_VALUE      = 32'h5358_4C49;
+  localparam bit [31:0] LIF_CTRL_RESET    = 32'h0000_0003;
 
   localparam int ST_ALIGNED    = 0;
   localparam int ST_RX_DATA    = 1;
@@ -57,7 +57,7 @@ package sx_lif_tb_pkg;
   localparam int CNT_SLIP0      = 5;
   localparam int CNT_UNDERFLOW  = 9;
   localparam int CNT_OVERFLOW   = 10;
-  localparam int CNT_COUNT      = 11;
+  localparam int LIF_CNT_COUNT      = 11;
 
   localparam int EXP_EXACT      = 0;
   localparam int EXP_AT_LEAST   = 1;
@@ -214,6 +214,7 @@ package sx_lif_tb_pkg;
     longint  fill_cycles;
     bit      fill_ring[1040];
     int      fill_ring_count;
+    int      fill_skip;
     longint  fill_bad_windows;
 
     longint  last_frame;
@@ -244,6 +245,7 @@ package sx_lif_tb_pkg;
       fill_words      = 0;
       fill_cycles     = 0;
       fill_ring_count = 0;
+      fill_skip       = 32;
       foreach (fill_ring[index]) fill_ring[index] = 1'b0;
     endfunction
 
@@ -262,11 +264,15 @@ package sx_lif_tb_pkg;
     endfunction
 
     // Any 1,024 cycles of fill hold the floor or the ceiling of 1,024 times
-    // the accumulator rate. Windows end 16 cycles back, so that the switch to
-    // aligned data is left out.
+    // the accumulator rate. Windows start 32 cycles into the fill and end 16
+    // cycles back, so that the switches from and to aligned data are left out.
     function void fill_rate(longint cycle, bit valid);
       int low;
       int high;
+      if (fill_skip > 0) begin
+        fill_skip--;
+        return;
+      end
       fill_ring[int'(fill_cycles % 1040)] = valid;
       fill_cycles++;
       if (fill_cycles > 16) fill_ring_count += fill_ring[int'((fill_cycles - 17) % 1040)];
@@ -345,8 +351,10 @@ package sx_lif_tb_pkg;
                     $sformatf("cycle %0d: %0d fill words", cycle, fill_words));
         found = lif_m_rx_identify(stream, data, int'(descr), distance);
         if (found < 0 || distance > 24) begin
+          void'(lif_m_rx_expect(stream, found, 0, int'(descr), expected));
           tally.check({name, " data starts at a sent frame"}, 1'b0,
-                      $sformatf("cycle %0d: nearest frame %0d at %0d bits", cycle, found, distance));
+                      $sformatf("cycle %0d: nearest frame %0d at %0d bits, got %h sof %0d, word 0 of that frame %h",
+                                cycle, found, distance, data, sof, expected));
           return;
         end
         tally.pass({name, " data starts at a sent frame"});

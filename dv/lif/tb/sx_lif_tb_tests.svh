@@ -332,7 +332,7 @@ task automatic test_rstcore();
   rxc.allowed_losses = 0;
   lif_m_tx_reset();
   txc.synced     = 1'b0;
-  ctrl_q         = CTRL_RESET[1:0];
+  ctrl_q         = LIF_CTRL_RESET[1:0];
   core_end       = 0.0;
   req_skew_on    = 1'b0;
   wait_cycles(4);
@@ -353,7 +353,7 @@ task automatic test_rstcore();
   wait_apb();
   tally.check("APB read in the first cycle after the core reset", apb.by_tag["first_read"].done &&
               apb.by_tag["first_read"].done_cycle == first_active_cycle + 2 &&
-              apb.by_tag["first_read"].rdata == ID_VALUE,
+              apb.by_tag["first_read"].rdata == LIF_ID_VALUE,
               $sformatf("done at cycle %0d, first active %0d, 0x%h", apb.by_tag["first_read"].done_cycle,
                         first_active_cycle, apb.by_tag["first_read"].rdata));
   wait_data("alignment after the core reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
@@ -496,7 +496,7 @@ initial begin
   end
   src_on       = 1'b1;
   apb_allowed  = 1'b1;
-  ctrl_q       = CTRL_RESET[1:0];
+  ctrl_q       = LIF_CTRL_RESET[1:0];
   req_skew_min = 1 << 30;
   req_skew_max = -(1 << 30);
   rst_n        = 1'b1;
