@@ -116,19 +116,19 @@ lif-model: $(LIF_CLI)
 $(LIF_T_PERM): lif-perm-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=perm +PERM=$*)
 
-lif-skew-late-%:
+$(addprefix lif-skew-late-,$(LIF_LANES)): lif-skew-late-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=skew +LANE=$*)
 
-lif-skew-early-%:
+$(addprefix lif-skew-early-,$(LIF_LANES)): lif-skew-early-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=skewearly +LANE=$*)
 
 lif-skew-zero:
 	$(call lif_run,$@,$(LIF_TB),+TEST=skewzero)
 
-lif-li2-slip-%:
+$(LIF_T_SLIP): lif-li2-slip-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=slip +LANE=$*)
 
-lif-rst-lane-%:
+$(LIF_T_RSTLANE): lif-rst-lane-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=rstlane +LANE=$*)
 
 lif-ber:

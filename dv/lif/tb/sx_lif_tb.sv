@@ -108,6 +108,9 @@ module sx_lif_tb;
   longint          req_in_reset;
   longint          req_in_txreset;
   longint          first_active_cycle;
+  bit              core_reset_now;
+  bit              first_reset_done;
+  int              errors_in_first_reset;
 
   // Expectations at the end
   bit        [31:0] exp_status;
@@ -146,6 +149,10 @@ module sx_lif_tb;
     active    = rst_n && sync[1];
     sync_next = rst_n ? {sync[0], 1'b1} : 2'b00;
     if (active && core_end == 0.0) core_end = $realtime;
+    if (active && !first_reset_done) begin
+      first_reset_done    = 1'b1;
+      errors_in_first_reset = sx_tb_assert_errors();
+    end
     ctrl_edge = ctrl_q;
 
     // Quiet while in reset
@@ -193,6 +200,21 @@ module sx_lif_tb;
       tx_rst_drive      = 1'b0;
       tx_rst_arm        = 1'b0;
       tx_total_at_reset = lif_m_tx_total();
+    end
+
+    // Core reset in traffic, taken after the words of this edge
+    if (core_reset_now) begin
+      core_reset_now = 1'b0;
+      rst_n          = 1'b0;
+      rxc.restart();
+      rxc.allowed_losses = 0;
+      lif_m_tx_reset();
+      txc.synced  = 1'b0;
+      txc.in_gap  = 1'b0;
+      ctrl_q      = LIF_CTRL_RESET[1:0];
+      core_end    = 0.0;
+      req_skew_on = 1'b0;
+      sync_next   = 2'b00;
     end
 
     // Source: one word per request, with pauses and extra words on demand
@@ -296,27 +318,6 @@ module sx_lif_tb;
     while (!active) @(posedge clk);
     req_skew_on = 1'b1;
     req_skew_from = cycle + 2000;
-  endtask
-
-  task automatic core_reset(int cycles);
-    rst_n <= 1'b0;
-    wait_cycles(1);
-    rxc.restart();
-    rxc.allowed_losses = 0;
-    lif_m_tx_reset();
-    txc.synced       = 1'b0;
-    ctrl_q           = LIF_CTRL_RESET[1:0];
-    core_end         = 0.0;
-    req_skew_on      = 1'b0;
-    tx_reqs          = 0;
-    tx_lane_cycles   = 0;
-    wait_cycles(cycles - 1);
-    rst_n <= 1'b1;
-    while (!active) @(posedge clk);
-    req_skew_on  = 1'b1;
-    req_skew_from = cycle + 2000;
-    req_skew_min = 1 << 30;
-    req_skew_max = -(1 << 30);
   endtask
 
   function automatic void expect_clean();
@@ -437,6 +438,10 @@ module sx_lif_tb;
 
   task automatic finish_test();
     report();
+    $display("bound assertion failures: %0d before the end of the first reset, %0d after it",
+             errors_in_first_reset, sx_tb_assert_errors() - errors_in_first_reset);
+    tally.check("bound assertions after the first reset", sx_tb_assert_errors() == errors_in_first_reset,
+                $sformatf("%0d failures", sx_tb_assert_errors() - errors_in_first_reset));
     tally.finish();
   endtask
 

@@ -212,7 +212,7 @@ package sx_lif_tb_pkg;
     longint  last_valid_cycle;
     longint  longest_gap;
     longint  fill_cycles;
-    bit      fill_ring[1040];
+    bit      fill_ring[2048];
     int      fill_ring_count;
     int      fill_skip;
     longint  fill_bad_windows;
@@ -273,15 +273,22 @@ package sx_lif_tb_pkg;
         fill_skip--;
         return;
       end
-      fill_ring[int'(fill_cycles % 1040)] = valid;
+      fill_ring[int'(fill_cycles % 2048)] = valid;
       fill_cycles++;
-      if (fill_cycles > 16) fill_ring_count += fill_ring[int'((fill_cycles - 17) % 1040)];
-      if (fill_cycles > 1040) fill_ring_count -= fill_ring[int'((fill_cycles - 1041) % 1040)];
+      if (fill_cycles > 16) fill_ring_count += fill_ring[int'((fill_cycles - 17) % 2048)];
+      if (fill_cycles > 1040) fill_ring_count -= fill_ring[int'((fill_cycles - 1041) % 2048)];
       if (fill_cycles < 1040) return;
       low  = (1024 * SX_LIF_RATE_INC) / RATE_ONE;
       high = low + 1;
       if (fill_ring_count < low || fill_ring_count > high) begin
         fill_bad_windows++;
+        if (fill_bad_windows == 1) begin
+          string pattern;
+          pattern = "";
+          for (longint back = 1040; back >= 1; back--)
+            pattern = {pattern, fill_ring[int'((fill_cycles - back) % 2048)] ? "1" : "0"};
+          $display("fill valid pattern, oldest first: %s", pattern);
+        end
         tally.check({name, " fill rate"}, 1'b0,
                     $sformatf("cycle %0d: %0d words in 1,024 cycles, accumulator gives %0d or %0d",
                               cycle - 16, fill_ring_count, low, high));

@@ -326,16 +326,8 @@ task automatic test_rstcore();
   wait_apb();
   void'(apb.read(A_ID, "caught"));
   wait_cycles(2);
-  rst_n <= 1'b0;
-  wait_cycles(1);
-  rxc.restart();
-  rxc.allowed_losses = 0;
-  lif_m_tx_reset();
-  txc.synced     = 1'b0;
-  ctrl_q         = LIF_CTRL_RESET[1:0];
-  core_end       = 0.0;
-  req_skew_on    = 1'b0;
-  wait_cycles(4);
+  core_reset_now = 1'b1;
+  wait_cycles(5);
   apb.phase = 0;
   void'(apb.read(A_ID, "first_read"));
   void'(apb.write(A_CTRL, 32'h3, "second_write"));
@@ -437,7 +429,7 @@ task automatic test_rsttx();
   req_skew_min   = 1 << 30;
   req_skew_max   = -(1 << 30);
   req_skew_on    = 1'b1;
-  req_skew_from = cycle + 2000;
+  req_skew_from  = cycle + 200;
   wait_frames(3.0);
   poll_period = 0;
   kept    = 1'b1;
@@ -451,9 +443,14 @@ task automatic test_rsttx();
   tally.check("transmit lanes carry fill in the lane reset", tx_data_in_reset == 0,
               $sformatf("%0d lane words", tx_data_in_reset));
   tally.check("tx_req low in the lane reset", req_in_txreset == 0, $sformatf("%0d edges", req_in_txreset));
-  tally.check("first word after the lane reset sent first", txc.first_after_skip == tx_total_at_reset,
-              $sformatf("first entry after restart %0d, first written after the reset %0d",
+  // The entry of the last word taken before the reset may still be written
+  // after it, because an entry needs both words of its pair
+  tally.check("first word after the lane reset sent", txc.first_after_skip <= tx_total_at_reset &&
+              txc.first_after_skip >= tx_total_at_reset - 1,
+              $sformatf("first entry after restart %0d, first entry of a word taken after the reset %0d",
                         txc.first_after_skip, tx_total_at_reset));
+  $display("first entry sent after the transmit lane reset: %0d, first entry of a word taken after it: %0d",
+           txc.first_after_skip, tx_total_at_reset);
 endtask
 
 task automatic test_fasemul();
