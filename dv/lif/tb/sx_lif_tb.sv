@@ -108,14 +108,17 @@ module sx_lif_tb;
   longint          req_in_reset;
   longint          req_in_txreset;
   longint          first_active_cycle;
+  bit              core_reset_now;
+  bit              first_reset_done;
+  int              errors_in_first_reset;
 
   // Expectations at the end
   bit        [31:0] exp_status;
   bit        [31:0] status_care;
   bit        [31:0] exp_alarm;
   bit        [31:0] alarm_care;
-  longint          exp_count      [CNT_COUNT];
-  int              exp_mode       [CNT_COUNT];
+  longint          exp_count      [LIF_CNT_COUNT];
+  int              exp_mode       [LIF_CNT_COUNT];
   bit              check_map;
   bit              check_skew;
   int              map            [4];
@@ -146,6 +149,10 @@ module sx_lif_tb;
     active    = rst_n && sync[1];
     sync_next = rst_n ? {sync[0], 1'b1} : 2'b00;
     if (active && core_end == 0.0) core_end = $realtime;
+    if (active && !first_reset_done) begin
+      first_reset_done    = 1'b1;
+      errors_in_first_reset = sx_tb_assert_errors();
+    end
     ctrl_edge = ctrl_q;
 
     // Quiet while in reset
@@ -193,6 +200,21 @@ module sx_lif_tb;
       tx_rst_drive      = 1'b0;
       tx_rst_arm        = 1'b0;
       tx_total_at_reset = lif_m_tx_total();
+    end
+
+    // Core reset in traffic, taken after the words of this edge
+    if (core_reset_now) begin
+      core_reset_now = 1'b0;
+      rst_n          = 1'b0;
+      rxc.restart();
+      rxc.allowed_losses = 0;
+      lif_m_tx_reset();
+      txc.synced  = 1'b0;
+      txc.in_gap  = 1'b0;
+      ctrl_q      = LIF_CTRL_RESET[1:0];
+      core_end    = 0.0;
+      req_skew_on = 1'b0;
+      sync_next   = 2'b00;
     end
 
     // Source: one word per request, with pauses and extra words on demand
@@ -298,27 +320,6 @@ module sx_lif_tb;
     req_skew_from = cycle + 2000;
   endtask
 
-  task automatic core_reset(int cycles);
-    rst_n <= 1'b0;
-    wait_cycles(1);
-    rxc.restart();
-    rxc.allowed_losses = 0;
-    lif_m_tx_reset();
-    txc.synced       = 1'b0;
-    ctrl_q           = CTRL_RESET[1:0];
-    core_end         = 0.0;
-    req_skew_on      = 1'b0;
-    tx_reqs          = 0;
-    tx_lane_cycles   = 0;
-    wait_cycles(cycles - 1);
-    rst_n <= 1'b1;
-    while (!active) @(posedge clk);
-    req_skew_on  = 1'b1;
-    req_skew_from = cycle + 2000;
-    req_skew_min = 1 << 30;
-    req_skew_max = -(1 << 30);
-  endtask
-
   function automatic void expect_clean();
     exp_status  = 32'hFFF;
     status_care = 32'hFFF;
@@ -351,11 +352,11 @@ module sx_lif_tb;
     void'(apb.read(A_LANE_MAP, "map"));
     void'(apb.read(A_SKEW, "skew"));
     void'(apb.read(A_ALARM, "alarm"));
-    for (int index = 0; index < CNT_COUNT; index++) void'(apb.read(counter_addr(index), counter_label(index)));
+    for (int index = 0; index < LIF_CNT_COUNT; index++) void'(apb.read(counter_addr(index), counter_label(index)));
     void'(apb.read(A_UNMAPPED, "unmapped"));
     wait_apb();
 
-    tally.check("ID register", apb.by_tag["id"].rdata == ID_VALUE, $sformatf("0x%h", apb.by_tag["id"].rdata));
+    tally.check("ID register", apb.by_tag["id"].rdata == LIF_ID_VALUE, $sformatf("0x%h", apb.by_tag["id"].rdata));
     tally.check("CTRL register", apb.by_tag["ctrl"].rdata == {30'd0, ctrl_q},
                 $sformatf("0x%h expected 0x%h", apb.by_tag["ctrl"].rdata, ctrl_q));
     tally.check("unmapped address error", apb.by_tag["unmapped"].slverr && apb.by_tag["unmapped"].rdata == 0,
@@ -386,7 +387,7 @@ module sx_lif_tb;
         $display("SKEW lane %0d: %0d words, channel skew %0d words", lane, value, expected_skew);
       end
     end
-    for (int index = 0; index < CNT_COUNT; index++) begin
+    for (int index = 0; index < LIF_CNT_COUNT; index++) begin
       dut_count = longint'(apb.by_tag[counter_label(index)].rdata);
       case (exp_mode[index])
         EXP_EXACT:    ok = dut_count == exp_count[index];
@@ -437,6 +438,10 @@ module sx_lif_tb;
 
   task automatic finish_test();
     report();
+    $display("bound assertion failures: %0d before the end of the first reset, %0d after it",
+             errors_in_first_reset, sx_tb_assert_errors() - errors_in_first_reset);
+    tally.check("bound assertions after the first reset", sx_tb_assert_errors() == errors_in_first_reset,
+                $sformatf("%0d failures", sx_tb_assert_errors() - errors_in_first_reset));
     tally.finish();
   endtask
 
