@@ -30,8 +30,8 @@ package sx_lif_tb_pkg;
   localparam bit [11:0] A_OVERFLOW    = 12'h054;
   localparam bit [11:0] A_UNMAPPED    = 12'h018;
 
-  localparam bit [31:0] ID_VALUE      = 32'h5358_4C49;
-  localparam bit [31:0] CTRL_RESET    = 32'h0000_0003;
+  localparam bit [31:0] LIF_ID_VALUE      = 32'h5358_4C49;
+  localparam bit [31:0] LIF_CTRL_RESET    = 32'h0000_0003;
 
   localparam int ST_ALIGNED    = 0;
   localparam int ST_RX_DATA    = 1;
@@ -57,7 +57,7 @@ package sx_lif_tb_pkg;
   localparam int CNT_SLIP0      = 5;
   localparam int CNT_UNDERFLOW  = 9;
   localparam int CNT_OVERFLOW   = 10;
-  localparam int CNT_COUNT      = 11;
+  localparam int LIF_CNT_COUNT      = 11;
 
   localparam int EXP_EXACT      = 0;
   localparam int EXP_AT_LEAST   = 1;
@@ -212,8 +212,9 @@ package sx_lif_tb_pkg;
     longint  last_valid_cycle;
     longint  longest_gap;
     longint  fill_cycles;
-    bit      fill_ring[1024];
+    bit      fill_ring[2048];
     int      fill_ring_count;
+    int      fill_skip;
     longint  fill_bad_windows;
 
     longint  last_frame;
@@ -244,6 +245,7 @@ package sx_lif_tb_pkg;
       fill_words      = 0;
       fill_cycles     = 0;
       fill_ring_count = 0;
+      fill_skip       = 32;
       foreach (fill_ring[index]) fill_ring[index] = 1'b0;
     endfunction
 
@@ -261,24 +263,35 @@ package sx_lif_tb_pkg;
       allowed_losses++;
     endfunction
 
+    // Any 1,024 cycles of fill hold the floor or the ceiling of 1,024 times
+    // the accumulator rate. Windows start 32 cycles into the fill and end 16
+    // cycles back, so that the switches from and to aligned data are left out.
     function void fill_rate(longint cycle, bit valid);
-      int slot;
-      int count;
       int low;
       int high;
-      slot            = int'(fill_cycles % 1024);
-      fill_ring[slot] = valid;
+      if (fill_skip > 0) begin
+        fill_skip--;
+        return;
+      end
+      fill_ring[int'(fill_cycles % 2048)] = valid;
       fill_cycles++;
-      if (fill_cycles < 1024 + 16) return;
-      count = 0;
-      foreach (fill_ring[index]) count += fill_ring[index];
+      if (fill_cycles > 16) fill_ring_count += fill_ring[int'((fill_cycles - 17) % 2048)];
+      if (fill_cycles > 1040) fill_ring_count -= fill_ring[int'((fill_cycles - 1041) % 2048)];
+      if (fill_cycles < 1040) return;
       low  = (1024 * SX_LIF_RATE_INC) / RATE_ONE;
       high = low + 1;
-      if (count < low || count > high) begin
+      if (fill_ring_count < low || fill_ring_count > high) begin
         fill_bad_windows++;
+        if (fill_bad_windows == 1) begin
+          string pattern;
+          pattern = "";
+          for (longint back = 1040; back >= 1; back--)
+            pattern = {pattern, fill_ring[int'((fill_cycles - back) % 2048)] ? "1" : "0"};
+          $display("fill valid pattern, oldest first: %s", pattern);
+        end
         tally.check({name, " fill rate"}, 1'b0,
                     $sformatf("cycle %0d: %0d words in 1,024 cycles, accumulator gives %0d or %0d",
-                              cycle, count, low, high));
+                              cycle - 16, fill_ring_count, low, high));
       end else tally.pass({name, " fill rate"});
     endfunction
 
@@ -345,8 +358,10 @@ package sx_lif_tb_pkg;
                     $sformatf("cycle %0d: %0d fill words", cycle, fill_words));
         found = lif_m_rx_identify(stream, data, int'(descr), distance);
         if (found < 0 || distance > 24) begin
+          void'(lif_m_rx_expect(stream, found, 0, int'(descr), expected));
           tally.check({name, " data starts at a sent frame"}, 1'b0,
-                      $sformatf("cycle %0d: nearest frame %0d at %0d bits", cycle, found, distance));
+                      $sformatf("cycle %0d: nearest frame %0d at %0d bits, got %h sof %0d, word 0 of that frame %h",
+                                cycle, found, distance, data, sof, expected));
           return;
         end
         tally.pass({name, " data starts at a sent frame"});
@@ -475,6 +490,7 @@ package sx_lif_tb_pkg;
         lif_m_tx_drop(1);
         matched++;
         if (meta >= 0) data_matched++;
+        if (meta >= 0 && data_matched > 64) level_on = 1'b1;
         in_gap = 1'b0;
         level  = lif_m_tx_entries();
         if (level_on) begin
