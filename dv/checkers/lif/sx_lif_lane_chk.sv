@@ -55,73 +55,105 @@ module sx_lif_lane_chk (
   // ---------------------------------------------------------------------------
 
   a_locked_is_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_locked == (lane_state == StateLock));
+  assert property (@(posedge clk) disable iff (!rst_n) lane_locked == (lane_state == StateLock))
+  else $error("a_locked_is_lock: locked %0b in state %0d", lane_locked, lane_state);
 
   a_valid_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> lane_locked);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_valid |-> lane_locked)
+  else $error("a_valid_locked: word out of lock");
 
   a_sof_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_sof |-> lane_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_sof |-> lane_valid)
+  else $error("a_sof_valid: frame start without a word");
 
   a_every_word_in_lock :
   assert property (@(posedge clk) disable iff (!rst_n) lane_locked |-> (lane_valid == $past(
       rxq_valid, LatencyCycles
-  )));
+  )))
+  else
+    $error(
+        "a_every_word_in_lock: valid %0b, word taken four cycles ago %0b",
+        lane_valid,
+        $past(
+            rxq_valid, LatencyCycles
+        )
+    );
 
   a_lock_starts_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_valid && !seen_sof_q) |-> lane_sof);
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_valid && !seen_sof_q) |-> lane_sof)
+  else $error("a_lock_starts_frame: first word of a lock without frame start");
 
   a_sof_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lane_valid && seen_sof_q) |-> (lane_sof == (words_q == FrameWords)));
+      (lane_valid && seen_sof_q) |-> (lane_sof == (words_q == FrameWords)))
+  else $error("a_sof_period: sof %0b after %0d words", lane_sof, words_q);
 
   a_fcnt_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lane_sof && seen_sof_q) |-> (lane_fcnt == fcnt_q + 8'd1));
+      (lane_sof && seen_sof_q) |-> (lane_fcnt == fcnt_q + 8'd1))
+  else $error("a_fcnt_step: frame count %0d after %0d", lane_fcnt, fcnt_q);
 
   a_id_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_locked && $past(
       lane_locked
   )) |-> $stable(
       lane_id
-  ));
+  ))
+  else $error("a_id_stable: lane number %0d changed in lock", lane_id);
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
 
   a_loss_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_loss |=> !lane_loss);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_loss |=> !lane_loss)
+  else $error("a_loss_one_cycle: loss longer than a cycle");
 
   a_slip_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_slip |=> !lane_slip);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_slip |=> !lane_slip)
+  else $error("a_slip_one_cycle: slip longer than a cycle");
 
   a_bad_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_bad_marker |=> !lane_bad_marker);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_bad_marker |=> !lane_bad_marker)
+  else $error("a_bad_one_cycle: bad marker longer than a cycle");
 
   a_inactive_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_inactive |=> !lane_inactive);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_inactive |=> !lane_inactive)
+  else $error("a_inactive_one_cycle: inactive longer than a cycle");
 
   a_loss_leaves_lock :
   assert property (@(posedge clk) disable iff (!rst_n) lane_loss |-> (!lane_locked && $past(
       lane_locked
-  )));
+  )))
+  else
+    $error("a_loss_leaves_lock: loss with locked %0b, before %0b", lane_locked, $past(lane_locked));
 
   a_unlock_is_loss :
   assert property (@(posedge clk) disable iff (!rst_n) (!lane_locked && $past(
       lane_locked
-  )) |-> lane_loss);
+  )) |-> lane_loss)
+  else $error("a_unlock_is_loss: lock left without loss");
 
   a_slip_loses_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_slip |-> lane_loss);
+  assert property (@(posedge clk) disable iff (!rst_n) lane_slip |-> lane_loss)
+  else $error("a_slip_loses_lock: slip without loss");
 
   a_bad_from_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_bad_marker |-> $past(lane_locked));
+  assert property (@(posedge clk) disable iff (!rst_n) lane_bad_marker |-> $past(lane_locked))
+  else $error("a_bad_from_lock: bad marker out of lock");
 
   a_inactive_clears_active :
   assert property (@(posedge clk) disable iff (!rst_n) lane_inactive |-> (!lane_active && $past(
       lane_active
-  )));
+  )))
+  else
+    $error(
+        "a_inactive_clears_active: inactive with active %0b, before %0b",
+        lane_active,
+        $past(
+            lane_active
+        )
+    );
 
 endmodule
 
