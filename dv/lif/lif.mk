@@ -9,7 +9,7 @@ LIF_ROOT       ?= .
 LIF_BUILD      := $(LIF_ROOT)/build/lif
 LIF_DIR        := $(LIF_ROOT)/dv/lif
 LIF_JOBS       ?= $(shell nproc)
-LIF_BUILD_JOBS ?= 3
+LIF_BUILD_JOBS ?= $(LIF_JOBS)
 
 lif_list        = $(addprefix $(LIF_ROOT)/,$(shell grep -v '^\s*//' $(1) | grep -v '^\s*$$'))
 LIF_RTL         = $(call lif_list,$(LIF_ROOT)/rtl/sx_lif_top.f)
@@ -91,7 +91,7 @@ LIF_T_SKEW     := $(addprefix lif-skew-late-,$(LIF_LANES)) $(addprefix lif-skew-
                   lif-skew-zero
 LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
 LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
-LIF_T_ONE      := lif-ber lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
+LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-fas-emul lif-self-loop
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
 LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
@@ -133,6 +133,9 @@ $(LIF_T_RSTLANE): lif-rst-lane-%:
 
 lif-ber:
 	$(call lif_run,$@,$(LIF_TB),+TEST=ber)
+
+lif-ber-high:
+	$(call lif_run,$@,$(LIF_TB),+TEST=ber +BER=5e-3)
 
 lif-li5-stop:
 	$(call lif_run,$@,$(LIF_TB),+TEST=stop +LANE=1)

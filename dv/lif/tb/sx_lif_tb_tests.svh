@@ -129,11 +129,14 @@ task automatic test_slip();
 endtask
 
 task automatic test_ber(int marker_periods);
+  real ber;
   start_run();
   wait_cycles(4);
   wait_data("alignment from reset", -1.0, tx_feeds_rx ? 0.0 : real'(SX_LIF_ALIGN_FRAMES), 24.0);
   wait_frames(1.0);
-  lif_c_ber(1.0e-3, 1);
+  if (!$value$plusargs("BER=%f", ber)) ber = 1.0e-3;
+  $display("bit error rate %g on every lane for %0d marker periods", ber, marker_periods);
+  lif_c_ber(ber, 1);
   wait_frames(4.0 * marker_periods);
   lif_c_ber(0.0, 0);
   wait_frames(6.0);
