@@ -446,10 +446,8 @@ task automatic test_rsttx();
   tally.check("transmit lanes carry fill in the lane reset", tx_data_in_reset == 0,
               $sformatf("%0d lane words", tx_data_in_reset));
   tally.check("tx_req low in the lane reset", req_in_txreset == 0, $sformatf("%0d edges", req_in_txreset));
-  // The entry of the last word taken before the reset may still be written
-  // after it, because an entry needs both words of its pair
-  tally.check("first word after the lane reset sent", txc.first_after_skip <= tx_total_at_reset &&
-              txc.first_after_skip >= tx_total_at_reset - 1,
+  // Entries due while the FIFO is in reset are lost with it
+  tally.check("first word after the lane reset sent first", txc.first_after_skip == tx_total_at_reset,
               $sformatf("first entry after restart %0d, first entry of a word taken after the reset %0d",
                         txc.first_after_skip, tx_total_at_reset));
   $display("first entry sent after the transmit lane reset: %0d, first entry of a word taken after it: %0d",
