@@ -92,7 +92,7 @@ LIF_T_SKEW     := $(addprefix lif-skew-late-,$(LIF_LANES)) $(addprefix lif-skew-
 LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
 LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
-                  lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-fas-emul lif-self-loop
+                  lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
 LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
                   $(LIF_T_PERM)
@@ -163,6 +163,9 @@ lif-rst-core:
 
 lif-rst-tx:
 	$(call lif_run,$@,$(LIF_TB),+TEST=rsttx)
+
+lif-tx-lock:
+	$(call lif_run,$@,$(LIF_TB),+TEST=txlock)
 
 lif-fas-emul:
 	$(call lif_run,$@,$(LIF_TB),+TEST=fasemul)

@@ -24,6 +24,7 @@ function automatic longint unsigned named_seed(string name);
     "rstlane":   return 64'h4C49_000F_0000 + 64'(test_lane);
     "rsttx":     return 64'h4C49_0010_0000;
     "fasemul":   return 64'h4C49_0011_0000;
+    "txlock":    return 64'h4C49_0013_0000;
     "loop":      return 64'h4C49_0012_0000;
     default:     return 64'h4C49_00FF_0000;
   endcase
@@ -454,6 +455,24 @@ task automatic test_rsttx();
            txc.first_after_skip, tx_total_at_reset);
 endtask
 
+task automatic test_txlock();
+  bit seen_unlocked;
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(2.0);
+  poll_period = 100;
+  status_log.delete();
+  lif_m_src_fas_error(0, SX_LIF_LOSS_MISSES);
+  wait_frames(12.0);
+  poll_period = 0;
+  seen_unlocked = 1'b0;
+  foreach (status_log[index]) if (!status_log[index][ST_TX_LOCKED]) seen_unlocked = 1'b1;
+  tally.check("transmit lock lost after five bad FAS", seen_unlocked && lif_m_tx_lock_losses() == 1,
+              $sformatf("model lock losses %0d", lif_m_tx_lock_losses()));
+  exp_alarm[AL_TX_LOCK_LOSS] = 1'b1;
+endtask
+
 task automatic test_fasemul();
   int  first;
   int  late;
@@ -541,6 +560,7 @@ initial begin
     "rstlane":   test_rstlane();
     "rsttx":     test_rsttx();
     "fasemul":   test_fasemul();
+    "txlock":    test_txlock();
     default:     tally.check("known test name", 1'b0, test_name);
   endcase
   final_checks();
