@@ -154,6 +154,8 @@ module sx_lif_loop_tb;
   longint          prev_frame;
   int              prev_word;
   bit      [255:0] prev_data;
+  bit              ring_moved   [RING];
+  bit              prev_moved;
 
   // Superframes seen on sys_rx
   bit              sf_open;
@@ -248,7 +250,7 @@ module sx_lif_loop_tb;
       sf_open        = 1'b1;
       sf_count       = 0;
       sf_first_frame = ring_frame[slot];
-      sf_whole       = ring_frame[slot] >= 0 && ring_word[slot] == 0 &&
+      sf_whole       = ring_frame[slot] >= 0 && ring_word[slot] == 0 && !ring_moved[slot] &&
           lif_m_frame_mfas(0, ring_frame[slot]) % 4 == 0;
       sf_corrected   = 0;
       sf_residual    = 0;
@@ -256,8 +258,10 @@ module sx_lif_loop_tb;
     end
     if (!sf_open) return;
 
+    // Words that a lane shift moved before the loss was found are not a
+    // copy of the sent superframe, whatever frame they stand in
     if (ring_frame[slot] != sf_first_frame + sf_count / SX_LIF_FRAME_WORDS ||
-        ring_word[slot] != sf_count % SX_LIF_FRAME_WORDS) sf_whole = 1'b0;
+        ring_word[slot] != sf_count % SX_LIF_FRAME_WORDS || ring_moved[slot]) sf_whole = 1'b0;
     if (sys_rx_data != ring_data[slot]) sf_corrected++;
     if (ring_frame[slot] >= 0 && lif_m_frame_word(0, ring_frame[slot], ring_word[slot], clean)) begin
       sf_residual += popcount256(sys_rx_data ^ clean);
@@ -323,6 +327,8 @@ module sx_lif_loop_tb;
         ring_frame[slot] = prev_frame;
         ring_word[slot]  = prev_word;
         ring_data[slot]  = prev_data;
+        ring_moved[slot] = prev_moved;
+        prev_moved       = rxc.last_data && rxc.last_dont_care;
         prev_frame       = rxc.last_data ? rxc.last_frame : -1;
         prev_word        = rxc.last_data ? rxc.last_word : -1;
         prev_data        = line_rx_data;
@@ -532,6 +538,7 @@ module sx_lif_loop_tb;
 
     case (test_name)
       "li3": begin
+        superframes = 14;
         // Lane reset in the middle of frame j of a superframe on line_rx
         for (int frame_in_sf = 0; frame_in_sf < 4; frame_in_sf++) begin
           while (sf_noisy < longint'(2 + 3 * frame_in_sf) && cycle < watchdog) @(posedge clk);

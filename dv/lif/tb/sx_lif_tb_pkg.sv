@@ -220,6 +220,7 @@ package sx_lif_tb_pkg;
     longint  last_frame;
     int      last_word;
     bit      last_data;
+    bit      last_dont_care;
 
     real     latency_max;
     real     latency_min;
@@ -408,6 +409,7 @@ package sx_lif_tb_pkg;
         void'(lif_m_rx_expect(stream, frame, word, int'(descr_before), other));
         ok = other == data && sof == (word == 0);
       end
+      last_dont_care = dont_care;
       if (dont_care) skipped++;
       else begin
         compared++;
