@@ -151,6 +151,11 @@ module sx_lif_loop_tb;
   longint          ring_frame   [RING];
   int              ring_word    [RING];
   bit      [255:0] ring_data    [RING];
+  longint          prev_frame;
+  int              prev_word;
+  bit      [255:0] prev_data;
+  bit              ring_moved   [RING];
+  bit              prev_moved;
 
   // Superframes seen on sys_rx
   bit              sf_open;
@@ -213,7 +218,8 @@ module sx_lif_loop_tb;
       sf_mixed++;
       if (sf_corrected != 0) sf_mixed_corrected++;
       tally.check("no mixed superframe decoded", sf_corrected == 0,
-                  $sformatf("superframe at cycle %0d: %0d words corrected", cycle, sf_corrected));
+                  $sformatf("superframe ending at cycle %0d, first word from frame %0d: %0d words corrected",
+                            cycle, sf_first_frame, sf_corrected));
     end
     sf_open = 1'b0;
   endfunction
@@ -244,7 +250,7 @@ module sx_lif_loop_tb;
       sf_open        = 1'b1;
       sf_count       = 0;
       sf_first_frame = ring_frame[slot];
-      sf_whole       = ring_frame[slot] >= 0 && ring_word[slot] == 0 &&
+      sf_whole       = ring_frame[slot] >= 0 && ring_word[slot] == 0 && !ring_moved[slot] &&
           lif_m_frame_mfas(0, ring_frame[slot]) % 4 == 0;
       sf_corrected   = 0;
       sf_residual    = 0;
@@ -252,8 +258,10 @@ module sx_lif_loop_tb;
     end
     if (!sf_open) return;
 
+    // Words that a lane shift moved before the loss was found are not a
+    // copy of the sent superframe, whatever frame they stand in
     if (ring_frame[slot] != sf_first_frame + sf_count / SX_LIF_FRAME_WORDS ||
-        ring_word[slot] != sf_count % SX_LIF_FRAME_WORDS) sf_whole = 1'b0;
+        ring_word[slot] != sf_count % SX_LIF_FRAME_WORDS || ring_moved[slot]) sf_whole = 1'b0;
     if (sys_rx_data != ring_data[slot]) sf_corrected++;
     if (ring_frame[slot] >= 0 && lif_m_frame_word(0, ring_frame[slot], ring_word[slot], clean)) begin
       sf_residual += popcount256(sys_rx_data ^ clean);
@@ -311,12 +319,19 @@ module sx_lif_loop_tb;
     ring_valid[slot] = 1'b0;
     if (active) begin
       rxc.sample(cycle, $realtime, line_rx_valid, line_rx_data, lif_rx_sof, 1'b1);
+      // With the line frame-aligned, sx_top realigns at byte offset 0, so
+      // the word that leaves D edges after line word k is line word k - 1
       if (line_rx_valid) begin
         sx_m_rx_push_at(line_rx_data, 32'hA09);
         ring_valid[slot] = 1'b1;
-        ring_frame[slot] = rxc.last_data ? rxc.last_frame : -1;
-        ring_word[slot]  = rxc.last_data ? rxc.last_word : -1;
-        ring_data[slot]  = line_rx_data;
+        ring_frame[slot] = prev_frame;
+        ring_word[slot]  = prev_word;
+        ring_data[slot]  = prev_data;
+        ring_moved[slot] = prev_moved;
+        prev_moved       = rxc.last_data && rxc.last_dont_care;
+        prev_frame       = rxc.last_data ? rxc.last_frame : -1;
+        prev_word        = rxc.last_data ? rxc.last_word : -1;
+        prev_data        = line_rx_data;
       end
     end
     if (active && sys_rx_valid) sys_rx_word();
@@ -428,8 +443,10 @@ module sx_lif_loop_tb;
     end
     flushed = longint'(top_apb.by_tag["CNT_FLUSHED"].rdata);
     decoded = longint'(top_apb.by_tag["CNT_DECODED"].rdata);
-    tally.check("one flushed superframe per loss of alignment", flushed == expect_losses,
-                $sformatf("%0d flushed, %0d losses", flushed, expect_losses));
+    // A loss flushes the superframe in progress, and sx_top may open one more
+    // superframe of fill before it goes out of frame
+    tally.check("superframes flushed by the losses of alignment", flushed >= expect_losses &&
+                flushed <= 2 * expect_losses, $sformatf("%0d flushed, %0d losses", flushed, expect_losses));
     tally.check("line interface losses as placed", rxc.losses == expect_losses &&
                 longint'(apb.by_tag["align_loss"].rdata) == expect_losses,
                 $sformatf("%0d seen on line_rx, CNT_ALIGN_LOSS %0d, %0d placed", rxc.losses,
@@ -478,6 +495,8 @@ module sx_lif_loop_tb;
     sx_m_src_seed(longint'(seed));
 
     tx_feeds_rx = 1'b1;
+    prev_frame  = -1;
+    prev_word   = -1;
     permutation(int'(seed % 24), map);
     lif_c_config(0, 4);
     for (int lane = 0; lane < 4; lane++) begin
@@ -519,6 +538,7 @@ module sx_lif_loop_tb;
 
     case (test_name)
       "li3": begin
+        superframes = 14;
         // Lane reset in the middle of frame j of a superframe on line_rx
         for (int frame_in_sf = 0; frame_in_sf < 4; frame_in_sf++) begin
           while (sf_noisy < longint'(2 + 3 * frame_in_sf) && cycle < watchdog) @(posedge clk);

@@ -24,6 +24,7 @@ function automatic longint unsigned named_seed(string name);
     "rstlane":   return 64'h4C49_000F_0000 + 64'(test_lane);
     "rsttx":     return 64'h4C49_0010_0000;
     "fasemul":   return 64'h4C49_0011_0000;
+    "txlock":    return 64'h4C49_0013_0000;
     "loop":      return 64'h4C49_0012_0000;
     default:     return 64'h4C49_00FF_0000;
   endcase
@@ -129,11 +130,14 @@ task automatic test_slip();
 endtask
 
 task automatic test_ber(int marker_periods);
+  real ber;
   start_run();
   wait_cycles(4);
   wait_data("alignment from reset", -1.0, tx_feeds_rx ? 0.0 : real'(SX_LIF_ALIGN_FRAMES), 24.0);
   wait_frames(1.0);
-  lif_c_ber(1.0e-3, 1);
+  if (!$value$plusargs("BER=%f", ber)) ber = 1.0e-3;
+  $display("bit error rate %g on every lane for %0d marker periods", ber, marker_periods);
+  lif_c_ber(ber, 1);
   wait_frames(4.0 * marker_periods);
   lif_c_ber(0.0, 0);
   wait_frames(6.0);
@@ -443,14 +447,30 @@ task automatic test_rsttx();
   tally.check("transmit lanes carry fill in the lane reset", tx_data_in_reset == 0,
               $sformatf("%0d lane words", tx_data_in_reset));
   tally.check("tx_req low in the lane reset", req_in_txreset == 0, $sformatf("%0d edges", req_in_txreset));
-  // The entry of the last word taken before the reset may still be written
-  // after it, because an entry needs both words of its pair
-  tally.check("first word after the lane reset sent", txc.first_after_skip <= tx_total_at_reset &&
-              txc.first_after_skip >= tx_total_at_reset - 1,
+  // Entries due while the FIFO is in reset are lost with it
+  tally.check("first word after the lane reset sent first", txc.first_after_skip == tx_total_at_reset,
               $sformatf("first entry after restart %0d, first entry of a word taken after the reset %0d",
                         txc.first_after_skip, tx_total_at_reset));
   $display("first entry sent after the transmit lane reset: %0d, first entry of a word taken after it: %0d",
            txc.first_after_skip, tx_total_at_reset);
+endtask
+
+task automatic test_txlock();
+  bit seen_unlocked;
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(2.0);
+  poll_period = 100;
+  status_log.delete();
+  lif_m_src_fas_error(0, SX_LIF_LOSS_MISSES);
+  wait_frames(12.0);
+  poll_period = 0;
+  seen_unlocked = 1'b0;
+  foreach (status_log[index]) if (!status_log[index][ST_TX_LOCKED]) seen_unlocked = 1'b1;
+  tally.check("transmit lock lost after five bad FAS", seen_unlocked && lif_m_tx_lock_losses() == 1,
+              $sformatf("model lock losses %0d", lif_m_tx_lock_losses()));
+  exp_alarm[AL_TX_LOCK_LOSS] = 1'b1;
 endtask
 
 task automatic test_fasemul();
@@ -540,6 +560,7 @@ initial begin
     "rstlane":   test_rstlane();
     "rsttx":     test_rsttx();
     "fasemul":   test_fasemul();
+    "txlock":    test_txlock();
     default:     tally.check("known test name", 1'b0, test_name);
   endcase
   final_checks();
