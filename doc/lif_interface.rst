@@ -233,13 +233,18 @@ is refused and DUP_LANE is set until they differ.
 
 At the start, the deskew takes as start frame F one more than the highest
 frame count that any lane has begun, which every lane is still to reach.
+The frame count of a lane is recorded at each of its lane frame starts while
+it is locked (a start in the cycle before its lock counts too), and
+alignment starts only once every lane has one. A lane frame start that
+arrives in the cycle F is chosen is counted in F, so its word is dropped.
 Each lane then drops its words up to the start of its lane frame F and
 writes every word from there on. The four buffers are read in lockstep:
 one word from each in a cycle, and only when all four hold a word. The
-first lockstep read is the start of frame F on every lane, and the deskew
-is aligned from that read on (STATUS.ALIGNED). The skew of each lane,
-reported in SKEW, is the number of words its buffer held at the first
-lockstep read, less that of the lane that held the fewest.
+first lockstep read must be the start of frame F on every lane, and the
+deskew is aligned from that read on (STATUS.ALIGNED). Words are passed on
+only while aligned. The skew of each lane, reported in SKEW, is the number
+of words its buffer held at the first lockstep read, before that cycle's
+writes, less that of the lane that held the fewest.
 
 Alignment is lost, and the deskew starts again from the rule above, on any
 of these events:
@@ -247,8 +252,8 @@ of these events:
 * a lane leaves LOCK (loss, slip, inactive, FIFO overflow, lane reset),
 * a lockstep read in which the four lanes do not all start a frame, or all
   start one with different frame counts (FC_ERR),
-* a lane that writes into a full buffer, before or after the first lockstep
-  read (DSK_OVF),
+* a lane that writes while its buffer holds 128 words, before or after the
+  first lockstep read, even in a cycle that also reads it (DSK_OVF),
 * a change of CTRL.RX_DESCR_EN.
 
 Every loss of alignment after it was reached counts once in CNT_ALIGN_LOSS
@@ -266,9 +271,12 @@ the blocks of logical lanes m mod 4 and (m + 1) mod 4, and word 2q + 1
 those of lanes (m + 2) mod 4 and (m + 3) mod 4. Each lockstep read yields
 one output word: word k of a frame leaves with read k + 1 of that frame's
 reads, so rx_valid follows the lockstep reads. rx_sof marks word 0 of
-every frame of aligned data.
+every frame of aligned data. Words in flight at a loss of alignment are
+dropped, including word 509 of the last frame, which would have left with
+the next frame's first read.
 
-When CTRL.RX_DESCR_EN is set, every word is XORed with the frame
+When CTRL.RX_DESCR_EN, sampled for each frame with its word 0, is set,
+every word is XORed with the frame
 scrambler's sequence for its word index, restarted at each frame
 (``rtl/tables/sx_lif_scr.vh``, written by ``scripts/gen_lif_tables.py``).
 When it is clear, words pass unchanged.
@@ -281,10 +289,13 @@ resumed a whole number of frames later would splice two superframes with
 no FAS error, so the output never stops. From reset, and from every loss of
 alignment, rx_valid keeps the nominal word rate from a rate accumulator
 (SX_LIF_RATE_INC = 53,669 added each clk cycle modulo 2^16, rx_valid on
-each carry, 0.81892 words a cycle), with rx_data equal to the fill word
+each carry two edges later, 0.81892 words a cycle, never restarted after
+reset), with rx_data equal to the fill word
 SX_LIF_FILL_WORD (all ones) and rx_sof low. Aligned data resumes only at
 word 0 of an aligned frame, and only after at least SX_LIF_FILL_WORDS =
-2,550 fill words (five frames) have been sent since the loss. A downstream
+2,550 fill words (five frames) have been sent since the loss. The count
+starts when alignment falls, and a failure before alignment is reached
+does not restart it. A downstream
 sx_top therefore sees a badly errored FAS where it expects one, flushes its
 superframe in progress, goes out of frame and relocks on the resumed
 stream. STATUS.RX_DATA is set while rx_data carries aligned data.
@@ -395,7 +406,10 @@ byte addresses, unused bits read zero, pready low during reset, pslverr with
 a read of zero on an unmapped address, sticky alarms cleared by writing one,
 and 32-bit counters that saturate and are cleared by any write. An access
 phase takes two cycles: pready is low in the first cycle of the access
-phase and high in the second, which completes the transfer. The map is
+phase and high in the second, which completes the transfer. The decode
+and the read data are registered at the end of the first cycle, and a
+write takes effect at the completing edge. The CTRL outputs come from the
+register, which holds its reset value in reset. The map is
 given in the following table.
 
 =======  ================  ====  ==========  ==========================================
@@ -434,7 +448,7 @@ any reason other than its own lane reset, LANE_INACTIVE[i] when the
 watchdog of lane i fires, LANE_SLIP[i] on a slip of lane i, RXQ_OVF[i] on
 an overflow of receive FIFO i, ALIGN_LOSS on every loss of alignment,
 DSK_OVF on a write into a full deskew buffer, DUP_LANE while locked lanes
-carry the same logical lane, FC_ERR on a frame count mismatch in lockstep,
+carry the same logical lane, FC_ERR on a lockstep read at which the four lanes do not all start a frame or start one with different counts,
 TX_LOCK_LOSS when the transmit frame lock is lost, TX_UNDERFLOW and
 TX_OVERFLOW on the transmit FIFO events of section 6.4.
 
