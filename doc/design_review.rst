@@ -10,7 +10,9 @@ through it. A second pass covered the data buffer, the slip rule and buffer
 sharing. A third pass covered the late-superframe rules of both paths
 (rows S4 and S5) before their RTL, and its findings are rows L1 to L6. A
 fourth pass covered the mapping of the 32-word RAMs to register files before
-its RTL, and its findings are rows T1 to T6. Row P1 was found by a formal
+its RTL, and its findings are rows T1 to T6. The plan of the four-lane line
+interface (sx_lif_top) was reviewed before its RTL, and its findings are
+rows LI1 to LI5. Row P1 was found by a formal
 proof. Each finding below gives the failing case, its severity, the fix
 and the test or run that covers it. A test named here is a make target or a
 test within one.
@@ -298,3 +300,61 @@ test within one.
        confirmed with the macro before sign-off.
      - ``test-dat`` (wrapper cases with same-address reads and writes
        against the model only).
+   * - LI1
+     - The transmit FIFO could not absorb sx_top's line_tx pattern or any
+       clock offset. A superframe may take 2,040 to 2,550 cycles, so a
+       16-entry FIFO started at 8 underflows after about 423 cycles at the
+       slow end, a full-valid burst overflows it in 44 cycles, and a lane
+       clock 100 ppm off drifts 8 entries in 183 µs even at an exact mean
+       rate.
+     - critical
+     - The transmit lane clock is the timing master. sx_lif_tx drives one
+       request strobe tx_req per lane cycle from a gray-coded lane cycle
+       count, and the source uses it as its valid, so the FIFO sees tx_req
+       delayed by a constant and absorbs only synchronizer jitter.
+     - ``lif-li1`` (sx_top loop at −100 ppm with sys_tx_valid from tx_req,
+       then the source paused), ``lif-li1-underflow`` (counted underflow
+       and restart), ``lif-loop`` (+100 ppm over 20 superframes).
+   * - LI2
+     - Lane 2 slips one bit in steady traffic. Its markers come every four
+       frames and loss needs five misses, so a quarter of every word is
+       wrong for 16 to 20 frames and alignment returns 20 to 29 frames
+       after the slip, against a bound of 12.
+     - major
+     - A marker found at the expected position within one lane word but at
+       another bit offset is a slip. Lock is lost at once and that marker
+       is the first hit of the new hunt.
+     - ``lif-li2-slip-0`` to ``lif-li2-slip-3`` (slips of ±1 and ±64 bits on
+       each lane, found at the next marker, realigned within the bound,
+       counted).
+   * - LI3
+     - Output stops at a frame boundary and resumes a whole number of frames
+       later with the FAS where sx_top expects it. sx_top counts valid words
+       only and its MFAS flywheel rides over one wrong MFAS, so it decodes
+       superframes that mix frames from two encoder superframes.
+     - major
+     - From any loss of alignment until it is regained, the receive output
+       keeps the nominal word rate with fill words that carry no FAS, and
+       aligned data resumes only after at least five frames of fill. The
+       realign request in CTRL is removed.
+     - ``lif-li3`` (a loss of alignment placed in each frame of a
+       superframe in the sx_top loop).
+   * - LI4
+     - Scrambling is turned off at both ends. The lanes carry MFAS in
+       clear, the lane aligner still removes the scrambler mask of 0xFF,
+       reads 255 − m, and the rule of MFAS values 4 apart never holds.
+     - major
+     - The MFAS mask follows the descramble enable, and a change of that
+       enable restarts the hunt on every lane.
+     - ``lif-li4-scroff`` (scrambling off from reset),
+       ``lif-li4-scrchange`` (the enable changed at both ends in traffic).
+   * - LI5
+     - Lane 1's recovered clock stops with its reset high. No marker
+       position passes, so the five-miss rule never fires, lockstep reads
+       stop, the other buffers fill after the lockstep read has started,
+       and status shows aligned with no alarm.
+     - major
+     - A per-lane activity watchdog in the core domain declares a silent
+       lane lost with its own alarm, and the deskew overflow rule applies
+       after the lockstep read has started too.
+     - ``lif-li5-stop`` (lane 1 clock stopped and restarted in traffic).
