@@ -6,6 +6,8 @@
 # Places the netlist roughly, buffers it with repair_design and times it
 # again. The wire RC of M3 is not characterised for this platform in
 # OpenROAD, so wire capacitance counts as zero and the figure is optimistic.
+# The buffered netlist is written beside the mapped one for the linked run
+# of syn/sta_top.sh --repaired.
 set -euo pipefail
 
 top=$1
@@ -38,12 +40,17 @@ macros="fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fa
   echo "estimate_parasitics -placement"
   echo "report_checks -path_delay max -group_path_count 1 -format full > $dir/timing_repair.txt"
   echo "puts \"worst_slack_repair [sta::worst_slack -max]\""
+  echo "write_verilog $dir/netlist_repair.v"
+  echo "set stat [open $dir/repair_stat.txt w]"
+  echo "puts \$stat \"[llength [get_cells *]] cells\""
+  echo "close \$stat"
   echo "exit"
 } > "$dir/repair.tcl"
+rm -f "$dir/netlist_repair.v" "$dir/repair_stat.txt"
 openroad -no_init -exit "$dir/repair.tcl" > "$dir/repair.log" 2>&1 || true
 
 slack=$(awk '/^worst_slack_repair/ {print $2}' "$dir/repair.log")
-if [ -z "$slack" ]; then
+if [ -z "$slack" ] || [ ! -s "$dir/netlist_repair.v" ] || [ ! -s "$dir/repair_stat.txt" ]; then
   echo "repair: $top: no timing result (see $dir/repair.log)" >&2
   exit 1
 fi

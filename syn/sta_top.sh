@@ -2,15 +2,28 @@
 # =============================================================================
 # sta_top.sh : whole-design timing from the unit netlists
 # =============================================================================
-# usage: syn/sta_top.sh   (after syn/synth.sh of every unit below)
+# usage: syn/sta_top.sh [--repaired]   (after syn/synth.sh of every unit below)
 # SX_SYN_DIR points to another build/syn folder holding the unit netlists.
+# --repaired links the netlists buffered by syn/repair.sh instead of the
+# netlists as mapped.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 syn=${SX_SYN_DIR:-$root/build/syn}
+netlist=netlist.v
+stat=stat.txt
 out=$root/build/syn/sx_top_linked
+if [ "${1:-}" = --repaired ]; then
+  netlist=netlist_repair.v
+  stat=repair_stat.txt
+  out=$root/build/syn/sx_top_linked_repair
+elif [ -n "${1:-}" ]; then
+  echo "usage: syn/sta_top.sh [--repaired]" >&2
+  exit 1
+fi
 mkdir -p "$out/lib"
+rm -f "$out/summary.txt"
 
 units="sx_csr sx_aln_rx sx_aln_tx sx_enc sx_ilv sx_syn sx_itr sx_dat"
 macros="fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46"
@@ -19,7 +32,7 @@ macros="fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fa
 # Inputs
 # -----------------------------------------------------------------------------
 for unit in $units; do
-  for file in netlist.v stat.txt; do
+  for file in $netlist $stat; do
     if [ ! -s "$syn/$unit/$file" ]; then
       echo "sta_top: $syn/$unit/$file is missing" >&2
       exit 1
@@ -76,7 +89,7 @@ perl -0pi -e 's/(\n  sx_\w+) #\(.*?\n  \)/$1/gs' "$out/top.v"
 # and pready, which is the reset passed through sx_csr.
 {
   for lib in "${libs[@]}" "${macro_libs[@]}"; do echo "read_liberty $lib"; done
-  for unit in $units; do echo "read_verilog $syn/$unit/netlist.v"; done
+  for unit in $units; do echo "read_verilog $syn/$unit/$netlist"; done
   echo "read_verilog $out/top.v"
   echo "link_design sx_top"
   echo "source $root/syn/pnr/sx.sdc"
@@ -114,4 +127,4 @@ SX_OUT=$out sta -no_init -exit "$out/sta.tcl" > "$out/sta.log" 2>&1 || true
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-python3 "$root/syn/sta_top_summary.py" "$syn" "$out" $units
+SX_STAT=$stat python3 "$root/syn/sta_top_summary.py" "$syn" "$out" $units

@@ -4,6 +4,7 @@
 # =============================================================================
 """usage: syn/sta_top_summary.py SYN_DIR OUT_DIR UNIT ..."""
 
+import os
 import pathlib
 import re
 import sys
@@ -65,11 +66,12 @@ def read_sta(path):
 
 
 def main():
+    stat = os.environ.get("SX_STAT", "stat.txt")
     syn = pathlib.Path(sys.argv[1])
     out = pathlib.Path(sys.argv[2])
     names = sys.argv[3:]
     try:
-        cells = {name: read_cells(syn / name / "stat.txt") for name in names}
+        cells = {name: read_cells(syn / name / stat) for name in names}
         top_cells = read_cells(out / "top_stat.txt")
         design, units = read_sta(out / "sta.log")
         refs = sorted(unit["ref"] for unit in units.values())
@@ -87,7 +89,9 @@ def main():
     total = sum(cells.values()) + top_cells
     lines.append(f"{'top glue':<25}{top_cells:>10}")
     lines.append(f"{'total':<25}{total:>10}")
-    lines.append(f"design worst slack {design:.1f} ps at 1,875 ps, slow corner, data pins")
+    netlists = "after unit repair_design" if "repair" in stat else "as mapped"
+    lines.append(f"design worst slack {design:.1f} ps at 1,875 ps, slow corner, data pins, "
+                 f"unit netlists {netlists}")
     text = "\n".join(lines)
     print(text)
     (out / "summary.txt").write_text(text + "\n")

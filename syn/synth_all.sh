@@ -16,12 +16,14 @@ for unit in "${!sx_unit_files[@]}"; do
   echo "$unit"
 done | xargs -P "$jobs" -I{} bash -c "(SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} && bash $root/syn/repair.sh {}) > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
 
-# Whole design, linked from the unit netlists. The flat synthesis of sx_top
+# Whole design, linked from the unit netlists as mapped and again from the
+# netlists buffered by repair_design. The flat synthesis of sx_top
 # runs only when asked for with SYNTH_FLAT_TOP=1, because it does not finish
 # in a working day.
 fail=0
 if [ "${SYNTH_TOP:-1}" = 1 ]; then
   bash "$root/syn/sta_top.sh" > "$out/sx_top_linked.run.log" 2>&1 || fail=1
+  bash "$root/syn/sta_top.sh" --repaired > "$out/sx_top_linked_repair.run.log" 2>&1 || fail=1
 fi
 if [ "${SYNTH_FLAT_TOP:-0}" = 1 ]; then
   bash "$root/syn/synth.sh" sx_top > "$out/sx_top.run.log" 2>&1 || echo "synth: sx_top failed" >> "$out/sx_top.run.log"
@@ -41,5 +43,8 @@ done
 if [ "${SYNTH_TOP:-1}" = 1 ]; then
   cat "$out/sx_top_linked.run.log"
   [ -s "$out/sx_top_linked/summary.txt" ] || { echo "synth: linked sx_top: no result"; fail=1; }
+  cat "$out/sx_top_linked_repair.run.log"
+  [ -s "$out/sx_top_linked_repair/summary.txt" ] ||
+    { echo "synth: linked sx_top after repair_design: no result"; fail=1; }
 fi
 exit "$fail"
