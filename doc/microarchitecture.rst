@@ -355,7 +355,10 @@ Each bank registers its own request for the write buffer from its read-out
 and write hits a cycle ahead, and the buffer word is loaded under eight
 copies of the defer flag, one for each group of twelve banks. A single flag
 gated the buffer request of all 96 banks and the 256 enables of the buffer
-word, and spent 829 ps on its own output as mapped.
+word, and spent 829 ps on its own output as mapped. The input valid is held
+in eight copies in the same way, one for the write hits and the 32 data
+enables of each group, because the single flop then led the worst path of
+sx_dat (+158 ps as mapped, 887 ps on its own output).
 
 9 sx_enc
 ========

@@ -187,6 +187,7 @@ module sx_dat #(
 
   localparam GROUP_BITS = WORD_W / GROUPS;
 
+  wire [GROUPS-1:0] dat_in_valid_group_q0;
   wire [MACROS-1:0] dat_bk_rdout_req;
   wire [MACROS-1:0] dat_bk_wr_hit;
   wire              dat_wr_conflict;
@@ -196,6 +197,34 @@ module sx_dat #(
   reg  [WORD_W-1:0] dat_wr_data_q1;
   reg  [WORD_W-1:0] dat_wb_data_q2;
 
+  // Input valid and data register load, one copy of the valid per bank
+  // group. A single flag drove the write hits of all 96 banks and the 256
+  // enables of the data register.
+  genvar gen_valid;
+  generate
+    for (gen_valid = 0; gen_valid < GROUPS; gen_valid = gen_valid + 1) begin : g_valid
+      reg dat_in_valid_copy_q0;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dat_in_valid_copy_q0 <= 1'b0;
+        end else begin
+          dat_in_valid_copy_q0 <= aln_rx_valid;
+        end
+      end
+
+      assign dat_in_valid_group_q0[gen_valid] = dat_in_valid_copy_q0;
+
+      always @(posedge clk) begin
+        if (dat_in_valid_copy_q0) begin
+          dat_wr_data_q1[gen_valid*GROUP_BITS+:GROUP_BITS] <=
+              dat_in_data_q0[gen_valid*GROUP_BITS+:GROUP_BITS];
+        end
+      end
+    end
+  endgenerate
+
   // A word whose macro is being read out is written one cycle later from the
   // buffer. Consecutive words alternate macros, so the buffered word never
   // meets the next read-out and one entry is enough.
@@ -203,7 +232,8 @@ module sx_dat #(
   generate
     for (gen_hit = 0; gen_hit < MACROS; gen_hit = gen_hit + 1) begin : g_hit
       assign dat_bk_rdout_req[gen_hit] = dat_rd_valid_q0 && (dat_rd_macro == gen_hit);
-      assign dat_bk_wr_hit[gen_hit]    = dat_in_valid_q0 && (dat_wr_macro == gen_hit);
+      assign dat_bk_wr_hit[gen_hit]    = dat_in_valid_group_q0[gen_hit/GROUP_BANKS] &&
+          (dat_wr_macro == gen_hit);
     end
   endgenerate
 
@@ -218,12 +248,6 @@ module sx_dat #(
     end else begin
       dat_bk_buffer_req_q1 <= dat_bk_wr_hit & dat_bk_rdout_req;
       dat_wr_row_q1        <= dat_wr_row;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dat_in_valid_q0) begin
-      dat_wr_data_q1 <= dat_in_data_q0;
     end
   end
 
