@@ -11,6 +11,41 @@ INCLUDES    := -Irtl/include -Irtl/tables
 RAM_MODELS  := $(wildcard dv/ram_models/*.v)
 
 # -----------------------------------------------------------------------------
+# Job scaling
+# -----------------------------------------------------------------------------
+# One job per core, and at most one per 2 GB of memory. A Verilator build
+# started from a recipe joins the jobserver of make -j, so the compile jobs
+# of every build share those slots. The per-build counts apply when a build
+# runs alone, and they set the number of C++ groups of a bench.
+SX_CORES    := $(shell nproc)
+SX_MEM_GB   := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
+SX_JOBS     ?= $(shell jobs=$$(( $(SX_CORES) < $(SX_MEM_GB) / 2 ? $(SX_CORES) : $(SX_MEM_GB) / 2 )); \
+                 echo $$(( jobs > 0 ? jobs : 1 )))
+
+TB_JOBS        ?= $(SX_JOBS)
+ITR_JOBS       ?= $(SX_JOBS)
+DAT_JOBS       ?= $(SX_JOBS)
+XCHK_JOBS      ?= $(SX_JOBS)
+ALN_JOBS       ?= $(SX_JOBS)
+ILVSYN_JOBS    ?= $(SX_JOBS)
+ENC_BUILD_JOBS ?= $(SX_JOBS)
+ENC_SIM_JOBS   ?= $(SX_JOBS)
+export SX_JOBS TB_JOBS ITR_JOBS DAT_JOBS XCHK_JOBS ALN_JOBS ILVSYN_JOBS ENC_BUILD_JOBS ENC_SIM_JOBS
+
+# -----------------------------------------------------------------------------
+# CI target lists
+# -----------------------------------------------------------------------------
+# A further top joins CI from its own fragment, one line per list, for
+# example CI_TESTS += test-lif. Its builds share the jobserver and SX_JOBS.
+CI_LINT  := lint-sx_top
+CI_ELAB  := elab-sx_top
+CI_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
+            test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk tb-test
+
+# Unit tests whose builds the mutant runner reuses for its reference runs
+MUTANT_BASE_TESTS := test-bdc test-ilvsyn test-itr test-dat test-enc test-aln test-csr
+
+# -----------------------------------------------------------------------------
 # Unit and top-level test fragments
 # -----------------------------------------------------------------------------
 include dv/model/model.mk
@@ -23,20 +58,20 @@ include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
 include dv/gate/gate.mk
 
-UNIT_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
-              test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk
-
 .PHONY: ci test test-long lint elab synth pnr params mutants coverage tables test-tables test-ilvsyn \
-        test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long
+        test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
+        lint-sx_top elab-sx_top
 
-# The long checks follow the tests one at a time, so that their builds
-# never share the machine with the test builds.
-ci: lint elab test
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory coverage
-	$(MAKE) --no-print-directory mutants
+# Every step starts at once and shares the jobserver. The mutant runner
+# waits for the unit tests, because it reruns their builds in this tree.
+ci: lint elab test formal coverage mutants
+	@echo "ci: lint, elab, test, formal, coverage and mutants passed"
 
-test: $(UNIT_TESTS) tb-test
+lint: $(CI_LINT)
+
+elab: $(CI_ELAB)
+
+test: $(CI_TESTS)
 	@echo "test: all unit and top-level tests passed"
 
 test-long: tb-long
@@ -48,7 +83,7 @@ test-tables:
 	python3 scripts/gen_tables.py --check
 
 test-ilvsyn:
-	$(MAKE) -C dv/units/ilvsyn -j2 test
+	$(MAKE) -C dv/units/ilvsyn test
 
 test-enc:
 	python3 dv/units/enc/run_enc.py
@@ -60,7 +95,6 @@ test-enc-late: | test-enc
 
 test-dat: dat
 
-ALN_JOBS   ?= 4
 ALN_VFLAGS := --binary -j $(ALN_JOBS) --timing --assert -O2 --x-assign unique --x-initial unique \
               -Wno-fatal -Wno-WIDTH -Wno-UNUSEDPARAM
 
@@ -76,7 +110,7 @@ test-csr: build-csr
 .PHONY: build-ilvsyn build-enc build-aln build-csr
 
 build-ilvsyn:
-	$(MAKE) -C dv/units/ilvsyn -j2 build
+	$(MAKE) -C dv/units/ilvsyn build
 
 build-enc:
 	cd dv/units/enc && python3 -c 'import sys, run_enc; sys.exit(0 if run_enc.build() else 1)'
@@ -101,16 +135,44 @@ test-xprop:
 	vvp -n build/alncsr/xprop/tb.vvp
 
 # -----------------------------------------------------------------------------
+# Parts of unit tests that catch mutants
+# -----------------------------------------------------------------------------
+# Each runs a part of a unit test on the build of that test, so that a
+# mutant row builds and runs no more than the part that kills it.
+ILVSYN_BUILD := $(CURDIR)/build/ilvsyn
+
+.PHONY: build-itr-pair44 test-itr-pair44 build-dat-unit test-dat-unit build-ilvsyn-syn \
+        test-ilvsyn-syn
+
+build-itr-pair44:
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "4,4" --build-only
+
+test-itr-pair44:
+	python3 dv/units/itr/run_itr.py --build $(ITR_BUILD) --jobs $(ITR_JOBS) --pairs "4,4"
+
+build-dat-unit: dat_unit_bin
+
+test-dat-unit: dat_unit
+
+build-ilvsyn-syn:
+	$(MAKE) -C dv/units/ilvsyn $(ILVSYN_BUILD)/vec/stamp $(ILVSYN_BUILD)/syn/Vsx_ilvsyn_tb
+
+# The receive-mode runs only. -o keeps the sub-make from building the
+# remainder-mode bench.
+test-ilvsyn-syn: build-ilvsyn-syn
+	$(MAKE) -C dv/units/ilvsyn -o build test REM_RUNS=
+
+# -----------------------------------------------------------------------------
 # Static checks
 # -----------------------------------------------------------------------------
 # UNUSEDPARAM is waived because every module includes the shared constant
 # files and uses only some of their localparams.
-lint:
+lint-sx_top:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM $(INCLUDES) $(RTL_FILES) $(RAM_MODELS) --top-module sx_top
 	slang --quiet $(INCLUDES) $(RTL_FILES) $(RAM_MODELS) --top sx_top
 	@echo "lint: verilator and slang clean on sx_top"
 
-elab:
+elab-sx_top:
 	bash syn/elab.sh
 
 params:
@@ -123,12 +185,10 @@ synth:
 pnr:
 	bash syn/pnr/run.sh $(PNR_UNITS)
 
-mutants:
-	bash scripts/run_mutants.sh
-
 # -----------------------------------------------------------------------------
-# Formal proofs
+# Formal proofs, coverage and mutants
 # -----------------------------------------------------------------------------
+# The scripts run their parallel builds under the jobserver of this make.
 formal:
 	bash scripts/run_formal.sh
 
@@ -138,3 +198,6 @@ formal-long:
 
 coverage:
 	bash scripts/run_coverage.sh
+
+mutants: | $(MUTANT_BASE_TESTS)
+	bash scripts/run_mutants.sh

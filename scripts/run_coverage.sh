@@ -9,8 +9,20 @@ root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 work="${root}/build/coverage"
 tree="${work}/tree"
 data="${work}/data"
-jobs=${COVERAGE_JOBS:-4}
-build_jobs=${COVERAGE_BUILD_JOBS:-2}
+cores=${SX_JOBS:-$(nproc)}
+jobs=${COVERAGE_JOBS:-$(((cores + 1) / 2))}
+
+# Under make -j the copies share the caller's jobserver, and its other flags
+# and variables stay out of the copy. Alone, the cores are split between the
+# parallel runs.
+MAKEFLAGS=$(grep -oE -- ' (-j[0-9]*|--jobserver-auth=[^ ]+)' <<< " ${MAKEFLAGS:-}" | tr -d '\n' || true)
+if [[ "${MAKEFLAGS}" == *--jobserver-auth=* ]]; then
+  build_jobs=${COVERAGE_BUILD_JOBS:-${cores}}
+else
+  build_jobs=${COVERAGE_BUILD_JOBS:-$((cores / jobs > 0 ? cores / jobs : 1))}
+fi
+export MAKEFLAGS
+unset MFLAGS MAKELEVEL
 
 # Unit tests of make test that simulate the RTL with Verilator, and a subset
 # of its top-level tests. test-xprop runs on Icarus and the table, code and
@@ -74,7 +86,7 @@ SX_COV_VERILATOR=$(command -v verilator)
 export PATH="${tree}/dv/coverage:${PATH}"
 export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
 export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
-unset MAKEFLAGS MFLAGS MAKELEVEL
+export ENC_BUILD_JOBS=${build_jobs} ENC_SIM_JOBS=${build_jobs}
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -49,14 +49,45 @@ for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
 done
 
 mkdir -p "${work}"
-failed=0
+jobs=${FORMAL_JOBS:-${SX_JOBS:-$(nproc)}}
 start_all=$(date +%s)
 
+# One proof: writes "status seconds" to DIR.result. Anything but PASS in the
+# status file, or no file at all, fails the run.
+prove() {
+  local name=$1
+  local task=$2
+  local dir="${work}/${name}_${task}"
+  local start
+  local status="MISSING"
+  rm -rf "${dir}" "${dir}.result"
+  start=$(date +%s)
+  (cd "${root}/formal" && sby -f -d "${dir}" "${name}.sby" "${task}") > "${dir}.log" 2>&1
+  if [[ -f "${dir}/status" ]]; then
+    status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
+  fi
+  echo "${status} $(($(date +%s) - start))" > "${dir}.result"
+}
+
+# Proofs run in parallel, SX_JOBS at a time unless FORMAL_JOBS is set
+for entry in "${proofs[@]}"; do
+  read -r name task <<< "${entry}"
+  [[ -f "${root}/formal/${name}.sby" ]] || continue
+  while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
+    wait -n || true
+  done
+  prove "${name}" "${task}" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Results in table order
+# -----------------------------------------------------------------------------
+failed=0
 for entry in "${proofs[@]}"; do
   read -r name task <<< "${entry}"
   sby_file="${root}/formal/${name}.sby"
   dir="${work}/${name}_${task}"
-  rm -rf "${dir}"
 
   if [[ ! -f "${sby_file}" ]]; then
     echo "formal: ${name} ${task}: MISSING (${sby_file})"
@@ -64,15 +95,10 @@ for entry in "${proofs[@]}"; do
     continue
   fi
 
-  start=$(date +%s)
-  (cd "${root}/formal" && sby -f -d "${dir}" "${name}.sby" "${task}") > "${dir}.log" 2>&1
-  elapsed=$(($(date +%s) - start))
-
-  # The status file holds the verdict. Anything but PASS, or no file at
-  # all, fails the run.
   status="MISSING"
-  if [[ -f "${dir}/status" ]]; then
-    status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
+  elapsed=0
+  if [[ -s "${dir}.result" ]]; then
+    read -r status elapsed < "${dir}.result"
   fi
   if [[ "${status}" != "PASS" ]]; then
     failed=$((failed + 1))
@@ -83,5 +109,5 @@ done
 
 total=$(($(date +%s) - start_all))
 passed=$((${#proofs[@]} - failed))
-echo "formal: ${passed} passed, ${failed} failed, ${total} s"
+echo "formal: ${passed} passed, ${failed} failed, ${total} s, ${jobs} at a time"
 [[ ${failed} -eq 0 ]]

@@ -13,8 +13,8 @@ proof_timeout=600
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 table="${MUTANTS_TABLE:-${root}/dv/mutants/mutants.tsv}"
 work="${root}/build/mutants"
-jobs_max=${MUTANTS_JOBS:-4}
-build_jobs=${MUTANTS_BUILD_JOBS:-2}
+cores=${SX_JOBS:-$(nproc)}
+jobs_max=${MUTANTS_JOBS:-$(((cores + 1) / 2))}
 
 record=0
 relocate=0
@@ -51,12 +51,22 @@ done
 
 mkdir -p "${work}"
 
-# The copies run their own make, outside any calling jobserver
-unset MAKEFLAGS MFLAGS MAKELEVEL
+# Under make -j the copies share the caller's jobserver, and its other flags
+# and variables stay out of the copy. Alone, the cores are split between the
+# parallel rows.
+MAKEFLAGS=$(grep -oE -- ' (-j[0-9]*|--jobserver-auth=[^ ]+)' <<< " ${MAKEFLAGS:-}" | tr -d '\n' || true)
+if [[ "${MAKEFLAGS}" == *--jobserver-auth=* ]]; then
+  build_jobs=${MUTANTS_BUILD_JOBS:-${cores}}
+else
+  build_jobs=${MUTANTS_BUILD_JOBS:-$((cores / jobs_max > 0 ? cores / jobs_max : 1))}
+fi
+export MAKEFLAGS
+unset MFLAGS MAKELEVEL
 
 # Build parallelism inside each copy
 export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
 export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
+export ENC_BUILD_JOBS=${build_jobs} ENC_SIM_JOBS=${build_jobs}
 
 # -----------------------------------------------------------------------------
 # Line lookup
@@ -252,7 +262,8 @@ prove_equivalent() {
 
 # Writes "outcome<TAB>detail" to DIR/result. A kill needs a failing check, an
 # assertion or the cycle watchdog in the test log. A build error or a
-# wall-clock time-out is never a kill.
+# wall-clock time-out is never a kill. A run without a mutant uses this tree
+# and its builds, which make mutants brings up to date first.
 run_case() {
   local dir=$1
   local test=$2
@@ -267,7 +278,11 @@ run_case() {
 
   mkdir -p "${dir}"
   rm -f "${result}" "${dir}"/*.log
-  copy_tree "${tree}"
+  if [[ -n "${file}" ]]; then
+    copy_tree "${tree}"
+  else
+    tree=${root}
+  fi
 
   # Mutation
   if [[ -n "${file}" ]]; then
@@ -343,7 +358,9 @@ run_case() {
   fi
 
   # Keep the logs, drop the copy
-  rm -rf "${tree}"
+  if [[ "${tree}" != "${root}" ]]; then
+    rm -rf "${tree}"
+  fi
 }
 
 # Runs one case and makes sure it leaves a result, whatever stopped it
@@ -397,9 +414,9 @@ fi
 # -----------------------------------------------------------------------------
 
 # Every test runs once without a mutant, because a kill only counts against
-# a test that passes on the unchanged tree. Rows go first in the order of
-# their tests' length, reference runs last.
-declare -A weight=([test-itr]=3 [test-dat]=3 [test-ilvsyn]=2 [test-bdc]=2 [eqy]=2)
+# a test that passes on the unchanged tree. Rows go in the order of their
+# tests' length.
+declare -A weight=([test-itr-pair44]=3 [test-dat-unit]=3 [test-ilvsyn-syn]=2 [test-bdc]=2 [test-enc]=2 [eqy]=2)
 
 order=$(
   while IFS=$'\t' read -r id unit file line kind old new test status; do
@@ -408,15 +425,18 @@ order=$(
   done < "${table}" | sort -k1,1nr -s | cut -d' ' -f2
 )
 
+# The reference runs share the builds of this tree, so they run one at a
+# time, beside the rows.
+(
+  for test in "${!tests[@]}"; do
+    run_guarded "${work}/reference-${test}" "${test}"
+  done
+) &
+
 for id in ${order}; do
   IFS=$'\t' read -r _ unit file line kind old new test status < <(grep -P "^${id}\t" "${table}")
   throttle
   run_guarded "${work}/${id}" "${test}" "${file}" "${line}" "${old}" "${new}" &
-done
-
-for test in "${!tests[@]}"; do
-  throttle
-  run_guarded "${work}/reference-${test}" "${test}" &
 done
 
 wait

@@ -10,7 +10,7 @@ TB_BUILD      ?= $(TB_ROOT)/build/tb
 ITERATIONS    ?= 4
 DEC_ENGINES   ?= 4
 TB_VERILATOR  ?= verilator
-TB_JOBS       ?= 8
+TB_JOBS       ?= $(shell nproc)
 TB_SEED       ?= 7
 
 TB_RTL        ?= $(sort $(wildcard $(TB_ROOT)/rtl/*.v))
@@ -25,11 +25,14 @@ TB_PKG        := $(TB_DIR)/sx_tb_pkg.sv
 TB_C          := $(TB_DIR)/sx_tb_exit.cpp
 TB_CASES      := $(TB_ROOT)/dv/tests/cases
 
+# The C++ is compiled at -O1 and its run-once code at -O0 to shorten the
+# build. The loop test runs as fast as with the whole bench at -O2.
 TB_FLAGS      := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
                  --timescale 1ns/1ps --output-split-cfuncs 5000 \
                  -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(TB_JOBS) \
                  -I$(TB_ROOT)/rtl/include -I$(TB_ROOT)/rtl/tables \
-                 -CFLAGS "-O2 -I$(abspath $(TB_ROOT)/dv/model)"
+                 -CFLAGS "-I$(abspath $(TB_ROOT)/dv/model)" \
+                 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 TB_RUN_ARGS   := +CASES=$(TB_CASES) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
                  +verilator+error+limit+10000000
 

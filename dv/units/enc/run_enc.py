@@ -66,8 +66,10 @@ def build():
         "-I" + os.path.join(ROOT, "rtl", "tables"),
         "--Mdir", OBJ, "-o", "tb_sx_enc",
     ] + [os.path.join(ROOT, src) for src in SOURCES]
-    compile_cpp = ["make", "-s", "-j", str(BUILD_JOBS), "-C", OBJ,
-                   "-f", "Vtb_sx_enc.mk", "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    compile_cpp = ["make", "-s", "-C", OBJ, "-f", "Vtb_sx_enc.mk", "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    # Under make -j the compile joins the caller's jobserver
+    if "--jobserver-auth=" not in os.environ.get("MAKEFLAGS", ""):
+        compile_cpp[2:2] = ["-j", str(BUILD_JOBS)]
     for cmd in (verilate, compile_cpp):
         result = subprocess.run(cmd, capture_output=True, text=True, check=False)
         if result.returncode != 0:
