@@ -52,9 +52,176 @@ run. The steps of ``make ci`` are listed below.
      - every live row of the mutant table (deliberate test bugs) on a copy
        of the tree against its catching test
 
-From a clean clone with an empty HOME, ``.ci/run`` took 37 minutes on 8
-cores for this tree on an otherwise idle machine, and 44 minutes with two
-layouts and a synthesis beside it.
+``.ci/run`` sets one job per core, and at most one per 2 GB of memory, and
+passes that count to make as ``-j`` and as SX_JOBS. ``make ci`` starts all
+six steps at once. Every Verilator build started from a recipe, including
+those of the coverage runs and of the mutant rows, joins the jobserver of
+that make, so the compile jobs of all builds share the same slots. SX_JOBS
+also sets the number of C++ groups of each bench. The proofs run a quarter
+of SX_JOBS at a time, and coverage and the mutant runner each run half as
+many tests or rows in parallel. The mutant runner starts once the unit
+tests whose builds it reuses have passed.
+
+A further top joins CI from its own makefile fragment, included by the
+Makefile, with one line per list: ``CI_LINT``, ``CI_ELAB`` and
+``CI_TESTS``. Its Verilator builds then share the jobserver and SX_JOBS
+like every other build.
+
+2.1 Builds
+----------
+
+Each bench is built once and its tests select their case with plusargs.
+The builds of ``make test`` that carry more than one test are listed below.
+
+.. list-table:: Shared builds of make test
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Build
+     - Tests
+     - C++ optimization
+   * - ``sx_top_tb``, ITERATIONS 4, DEC_ENGINES 4
+     - the seventeen ``tb-top-*`` tests of ``make test`` but
+       ``tb-top-target4``
+     - -O1, run-once code -O0
+   * - ``sx_top_tb``, ITERATIONS 4, DEC_ENGINES 8
+     - ``tb-top-target4``
+     - -O1, run-once code -O0
+   * - ``sx_rxc_tb``, ITERATIONS 4, DEC_ENGINES 4
+     - the fifteen ``tb-rxc-*`` tests
+     - -O1, run-once code -O0
+   * - ``tb_sx_itr`` per parameter pair
+     - the scenarios of that pair in ``test-itr``
+     - -O0
+   * - ``sx_ilvsyn_tb`` in receive and in remainder mode
+     - seven and two runs of ``test-ilvsyn``
+     - -O1
+   * - ``tb_sx_enc``
+     - the nine tests of ``test-enc`` and the overdue test of
+       ``test-enc-late``
+     - -O1, run-once code -O0
+
+The top-level benches were compiled at -O2 before. The loop test took
+13.7 s of CPU time on the -O1 build against 15.0 s on the -O2 build, so
+the lower level costs the long tests nothing. Coverage builds its own
+instrumented copy of every bench at -O0. The runs of the mutant runner
+without a mutant use the builds of ``make test`` in the working tree.
+
+2.2 Mutant tests
+----------------
+
+Each live row runs against the shortest test that kills it. The rows whose
+test is a part of a unit test are listed below. The other rows keep the
+whole unit test (``test-bdc``, ``test-enc``, ``test-aln`` and
+``test-csr``), and m14 keeps its eqy proof.
+
+.. list-table:: Narrowed tests of the mutant table
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Rows
+     - Test
+     - Content
+   * - m05, m06, m07, m10, m31, m32
+     - ``test-ilvsyn-syn``
+     - the seven receive-mode runs of ``test-ilvsyn`` on the receive-mode
+       build, without the remainder-mode build and its two runs
+   * - m11, m15, m33, m34
+     - ``test-itr-pair44``
+     - the pair (4, 4) of ``test-itr`` with its seven scenarios and the map
+       checks, without the pair (6, 8)
+   * - m17, m18, m35, m36
+     - ``test-dat-unit``
+     - the sx_dat bench of ``test-dat``, without the RAM wrapper bench and
+       the lint
+
+2.3 Run time
+------------
+
+``make ci`` is meant to finish within 25 minutes on an idle machine with 8
+cores and within 100 minutes on 2 cores, under the CI limit of 120
+minutes. Neither figure has been measured for this flow yet. The runs
+below shared the machine with layouts, synthesis and the builds of other
+trees, at a load average of 27 to 53 on 8 cores, and none of them
+finished. The previous flow, with four compile jobs per build, eight
+builds at a time and the proofs, coverage and mutants one after the other,
+took 37 minutes on an idle machine with 8 cores.
+
+The wall-clock times of the steps that finished are listed below. The
+first column is ``nice make -j8 ci`` with the previous Makefile and the
+job counts of the previous ``.ci/run``, started at a load average of 4.4
+that rose to about 30. The second column is ``SX_JOBS=8 nice make -j8 ci``
+on a clean clone of this flow, started at a load average of 29. Each row
+names the make target it measured.
+
+.. list-table:: Step times of make ci on the shared machine (s)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Previous flow
+     - This flow
+   * - ``lint``
+     - 75
+     - 251
+   * - ``elab``
+     - 160
+     - 388
+   * - ``test-ilvsyn``
+     - 184
+     - 591
+   * - ``test-itr``
+     - 298
+     - 908
+   * - ``test-enc``
+     - 153
+     - 701
+   * - ``test-dat`` (sx_dat bench build and run)
+     - 497
+     - 1,183
+   * - ``sx_rxc_tb`` build
+     - 1,858
+     - not finished
+   * - ``sx_top_tb`` build, DEC_ENGINES 4 and 8
+     - 2,203 and 2,524
+     - not finished
+   * - one ``tb-rxc-*`` or ``tb-top-*`` test
+     - 42 to 128
+     - not reached
+   * - ``test`` (every test)
+     - 2,750
+     - not finished
+   * - ``formal``
+     - 453, one proof at a time, 13 passed
+     - 305, eight at a time, 11 passed and 2 stopped at their 300 s limit
+   * - ``coverage``
+     - stopped after 2 of 26 tests
+     - stopped after 2 of 26 tests
+   * - ``mutants``
+     - not reached
+     - run by hand, see below
+
+In the previous flow the top-level benches took most of the time. Each was
+split into four C++ groups at -O2, and the largest group alone compiled
+for about 20 minutes on the loaded machine. Verilating ``sx_top_tb`` takes
+52.7 s of CPU time at Verilator -O3 and 50.3 s at -O1, so the Verilator
+level was kept. Compiling its C++ in four groups took 323 s of CPU time at
+-O1 with the run-once code at -O0.
+
+The step times of this flow are longer because every step ran at once on
+a machine that was already loaded, and the free memory fell to 0.5 GB. Two
+proofs reached their wall-clock limit of 300 s under that load, so the
+proofs now run a quarter of SX_JOBS at a time. A run of ``make formal``
+alone at two proofs at a time, at a load average of 31 to 35, passed 12 of
+13 in 569 s (103 s of CPU time), and sx_dat_fq again stopped at 304 s.
+After ``formal`` failed, make started no new step, so the mutant rows were
+run by ``scripts/run_mutants.sh`` in the same clone.
+
+The 2-core run, ``SX_JOBS=2 taskset -c 0,1 nice make -j2 ci`` on a clean
+clone, was stopped after 37 minutes at a load average of 30 to 50. By then
+``lint`` (251 s), ``elab`` (388 s), ``test-tables`` (163 s),
+``test-bdc-smoke`` (367 s) and ``test-ilvsyn`` (1,102 s) had passed. No
+figure for the whole run can be derived from that part.
 
 3 Unit and top-level checks
 ===========================

@@ -49,7 +49,11 @@ for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
 done
 
 mkdir -p "${work}"
-jobs=${FORMAL_JOBS:-${SX_JOBS:-$(nproc)}}
+
+# A quarter of the jobs, because the proofs share the machine with the rest
+# of make ci and each task has a wall-clock limit of 300 s
+cores=${SX_JOBS:-$(nproc)}
+jobs=${FORMAL_JOBS:-$((cores / 4 > 0 ? cores / 4 : 1))}
 start_all=$(date +%s)
 
 # One proof: writes "status seconds" to DIR.result. Anything but PASS in the
@@ -69,8 +73,16 @@ prove() {
   echo "${status} $(($(date +%s) - start))" > "${dir}.result"
 }
 
-# Proofs run in parallel, SX_JOBS at a time unless FORMAL_JOBS is set
+# The two longest proofs start first
+launch=()
 for entry in "${proofs[@]}"; do
+  case "${entry}" in
+    "sx_dat_fq prove" | "sx_itr_adm prove") launch=("${entry}" "${launch[@]}") ;;
+    *) launch+=("${entry}") ;;
+  esac
+done
+
+for entry in "${launch[@]}"; do
   read -r name task <<< "${entry}"
   [[ -f "${root}/formal/${name}.sby" ]] || continue
   while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do

@@ -63,7 +63,9 @@ fi
 export MAKEFLAGS
 unset MFLAGS MAKELEVEL
 
-# Build parallelism inside each copy
+# Build parallelism inside each copy. The reference runs keep the caller's
+# settings, because Verilator rebuilds a bench whose options changed.
+caller_jobs=$(env | grep -E '^(TB|ITR|DAT|XCHK|ALN|ILVSYN|ENC_BUILD|ENC_SIM)_JOBS=' || true)
 export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
 export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
 export ENC_BUILD_JOBS=${build_jobs} ENC_SIM_JOBS=${build_jobs}
@@ -428,6 +430,12 @@ order=$(
 # The reference runs share the builds of this tree, so they run one at a
 # time, beside the rows.
 (
+  unset TB_JOBS ITR_JOBS DAT_JOBS XCHK_JOBS ALN_JOBS ILVSYN_JOBS ENC_BUILD_JOBS ENC_SIM_JOBS
+  while read -r setting; do
+    if [[ -n "${setting}" ]]; then
+      export "${setting}"
+    fi
+  done <<< "${caller_jobs}"
   for test in "${!tests[@]}"; do
     run_guarded "${work}/reference-${test}" "${test}"
   done

@@ -100,10 +100,14 @@ Python packages it needs (numpy and galois) and checking the tools. It runs
 `lint` (Verilator -Wall and slang on `rtl/sx_top.f`), `elab` (Yosys
 structural checks) and `test` (every unit and top-level test), then
 `formal` (SymbiYosys proofs), `coverage` (line, branch and cover-point
-coverage) and `mutants` (the mutant table). From a clean clone with an
-empty HOME, `.ci/run` took 37 minutes on 8 cores for this tree on an
-otherwise idle machine, and 44 minutes with two layouts and a synthesis
-beside it. The tools are Verilator 5.052 with verilator_coverage, Yosys
+coverage) and `mutants` (the mutant table). All six steps start at once
+and share one jobserver of one job per core, at most one per 2 GB of
+memory, which `.ci/run` passes to make as `-j` and `SX_JOBS`. The CI time
+of this flow on an idle machine has not been measured yet: its `make ci`
+runs here shared the machine with layouts and other builds at a load
+average of 27 to 53 and did not finish. The previous flow took 37 minutes
+on 8 idle cores. The step times are in the verification and sign-off
+document, section 2. The tools are Verilator 5.052 with verilator_coverage, Yosys
 with read_slang, SymbiYosys with bitwuzla and abc, eqy, slang, Icarus
 Verilog, gcc and Python 3.
 
