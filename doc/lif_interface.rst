@@ -186,9 +186,9 @@ marker (a hit in HUNT, an expected marker position in LOCK).
 * HUNT. The first hit sets the offset and the candidate MFAS m, sets c to 0
   and enters CONFIRM.
 * CONFIRM. At c = 0 (2,040 lane words later) a good marker at the same
-  offset with MFAS m + 4 (mod 256) enters LOCK. Otherwise a hit at c = 0 at
-  another offset becomes the new candidate, and with no hit the lane returns
-  to HUNT.
+  offset with MFAS m + 4 (mod 256) enters LOCK. Otherwise a hit at c = 0
+  becomes the new candidate (also at the same offset with another MFAS),
+  and with no hit the lane returns to HUNT.
 * LOCK. The expected MFAS advances by 4 at every marker position. At c = 0
   a good marker resets the miss count. A marker position without a good
   marker, and without a slip found at it, is a bad marker, counted in
@@ -203,7 +203,12 @@ marker (a hit in HUNT, an expected marker position in LOCK).
   is therefore found at the lane's next marker and confirmed at the marker
   after it.
 
-The logical lane number is the MFAS of the confirming marker mod 4. A lane
+The logical lane number is the MFAS of the confirming marker mod 4, and
+the confirming marker's word is the first word passed on, with the frame
+start tag. The word at which a lane leaves LOCK (a slip, or the c = 1 word
+of the fifth bad marker) is not passed on, while the c = 0 word of a bad
+marker is. A restart (FIFO overflow, descramble change or watchdog) drops
+the word decided in that cycle. A lane
 frame starts at c = 0, 510, 1,020 and 1,530, with frame counts m, m + 1,
 m + 2 and m + 3 where m is the expected MFAS of the marker at c = 0. The
 lane passes the aligned words at its locked offset to the deskew with a
@@ -216,9 +221,11 @@ mask changes with it.
 ---------------------
 
 Each lane counts the clk cycles since its last word was taken from the
-FIFO. When the count reaches SX_LIF_ACT_LIMIT = 64 the lane is inactive: it
+FIFO. When 64 successive cycles (SX_LIF_ACT_LIMIT) pass without a word the
+lane is inactive: it
 returns to HUNT, its LANE_INACTIVE alarm is set and its STATUS bit
 LANE_ACTIVE clears. The lane becomes active again with its next word. A
+lane is inactive from reset until its first word, without an event. A
 lane within its clock tolerance delivers a word at least every three clk
 cycles, so the watchdog fires only on a stopped or squelched clock.
 
