@@ -57,6 +57,7 @@ include dv/units/dat/dat.mk
 include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
 include dv/gate/gate.mk
+include dv/lif/lif.mk
 
 .PHONY: ci test test-long lint elab synth pnr params mutants coverage tables test-tables test-ilvsyn \
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
