@@ -19,8 +19,10 @@ RAM_MODELS  := $(wildcard dv/ram_models/*.v)
 # runs alone, and they set the number of C++ groups of a bench.
 SX_CORES    := $(shell nproc)
 SX_MEM_GB   := $(shell awk '/^MemTotal:/ { print int($$2 / 1048576) }' /proc/meminfo)
-SX_JOBS     ?= $(shell jobs=$$(( $(SX_CORES) < $(SX_MEM_GB) / 2 ? $(SX_CORES) : $(SX_MEM_GB) / 2 )); \
+ifndef SX_JOBS
+SX_JOBS     := $(shell jobs=$$(( $(SX_CORES) < $(SX_MEM_GB) / 2 ? $(SX_CORES) : $(SX_MEM_GB) / 2 )); \
                  echo $$(( jobs > 0 ? jobs : 1 )))
+endif
 
 TB_JOBS        ?= $(SX_JOBS)
 ITR_JOBS       ?= $(SX_JOBS)

@@ -135,6 +135,34 @@ whole unit test (``test-bdc``, ``test-enc``, ``test-aln`` and
      - the sx_dat bench of ``test-dat``, without the RAM wrapper bench and
        the lint
 
+Every one of these fourteen rows was killed on its new test by
+``scripts/run_mutants.sh``, and each new test passed without a mutant. On
+the loaded machine the builds of m17, m18 and m33 first ran past the build
+limit of 900 s, which is an error and not a kill, so twelve rows were run
+again with ``MUTANTS_BUILD_TIMEOUT=3600``. The failing checks are listed
+below.
+
+.. list-table:: Kills on the narrowed tests
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Rows
+     - Failing check
+   * - m05, m10, m31
+     - 6, 6 and 7 of the 7 receive-mode runs of ``test-ilvsyn-syn``
+   * - m06, m07, m32
+     - 3, 3 and 1 of those runs
+   * - m11, m33
+     - a_flips_in_schedule and a_adm_drop_count in the ber scenario
+   * - m15
+     - the late scenario, superframe 1 not decoded once
+   * - m34
+     - a_decoded_once in the ber scenario
+   * - m17, m18
+     - a_valid_delay and a_storage_bound
+   * - m35, m36
+     - a_flip_pushed_live and a_flip_own_pairs
+
 2.3 Run time
 ------------
 
@@ -143,7 +171,7 @@ cores and within 100 minutes on 2 cores, under the CI limit of 120
 minutes. Neither figure has been measured for this flow yet. The runs
 below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
-finished. The previous flow, with four compile jobs per build, eight
+completed every step. The previous flow, with four compile jobs per build, eight
 builds at a time and the proofs, coverage and mutants one after the other,
 took 37 minutes on an idle machine with 8 cores.
 
@@ -181,16 +209,19 @@ names the make target it measured.
      - 1,183
    * - ``sx_rxc_tb`` build
      - 1,858
-     - not finished
+     - 2,725
    * - ``sx_top_tb`` build, DEC_ENGINES 4 and 8
      - 2,203 and 2,524
-     - not finished
+     - 2,670 and 2,834
    * - one ``tb-rxc-*`` or ``tb-top-*`` test
      - 42 to 128
-     - not reached
+     - 65 to 165
+   * - ``tb-test`` (the 33 tests of both benches)
+     - 2,540
+     - 3,382, every test passed
    * - ``test`` (every test)
      - 2,750
-     - not finished
+     - not finished, see below
    * - ``formal``
      - 453, one proof at a time, 13 passed
      - 305, eight at a time, 11 passed and 2 stopped at their 300 s limit
@@ -199,7 +230,7 @@ names the make target it measured.
      - stopped after 2 of 26 tests
    * - ``mutants``
      - not reached
-     - run by hand, see below
+     - not started, see below
 
 In the previous flow the top-level benches took most of the time. Each was
 split into four C++ groups at -O2, and the largest group alone compiled
@@ -214,8 +245,13 @@ proofs reached their wall-clock limit of 300 s under that load, so the
 proofs now run a quarter of SX_JOBS at a time. A run of ``make formal``
 alone at two proofs at a time, at a load average of 31 to 35, passed 12 of
 13 in 569 s (103 s of CPU time), and sx_dat_fq again stopped at 304 s.
-After ``formal`` failed, make started no new step, so the mutant rows were
-run by ``scripts/run_mutants.sh`` in the same clone.
+After ``formal`` failed, make started no new step, so the runs of
+``test-aln``, ``test-csr``, ``test-bdc``, ``test-xchk`` and
+``test-enc-late`` and the mutant runner never began, and coverage was
+stopped to free memory. That run took 64 min with 2,561 s of user and 499 s
+of system CPU time, and its largest process reached 1.4 GB. The mutant
+rows of section 2.2 were then run by ``scripts/run_mutants.sh`` in the same
+clone.
 
 The 2-core run, ``SX_JOBS=2 taskset -c 0,1 nice make -j2 ci`` on a clean
 clone, was stopped after 37 minutes at a load average of 30 to 50. By then

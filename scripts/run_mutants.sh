@@ -5,10 +5,10 @@
 # usage: scripts/run_mutants.sh [--record] [--relocate [--since REV]] [ID|UNIT...]
 set -euo pipefail
 
-# Wall-clock limits in seconds
-build_timeout=900
-run_timeout=300
-proof_timeout=600
+# Wall-clock limits in seconds, raised only on a loaded machine
+build_timeout=${MUTANTS_BUILD_TIMEOUT:-900}
+run_timeout=${MUTANTS_RUN_TIMEOUT:-300}
+proof_timeout=${MUTANTS_PROOF_TIMEOUT:-600}
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 table="${MUTANTS_TABLE:-${root}/dv/mutants/mutants.tsv}"

@@ -105,7 +105,7 @@ and share one jobserver of one job per core, at most one per 2 GB of
 memory, which `.ci/run` passes to make as `-j` and `SX_JOBS`. The CI time
 of this flow on an idle machine has not been measured yet: its `make ci`
 runs here shared the machine with layouts and other builds at a load
-average of 27 to 53 and did not finish. The previous flow took 37 minutes
+average of 27 to 53 and did not complete. The previous flow took 37 minutes
 on 8 idle cores. The step times are in the verification and sign-off
 document, section 2. The tools are Verilator 5.052 with verilator_coverage, Yosys
 with read_slang, SymbiYosys with bitwuzla and abc, eqy, slang, Icarus
@@ -276,3 +276,13 @@ The items below are open. Each is a known gap, not a passing check.
     flow's buffer limit (item 3). Their Liberty does not state the read of
     a word written at the same edge, which the models and the wrapper test
     take as the old word.
+16. The CI time of this flow has not been measured on an idle machine, so
+    the aims of 25 minutes on 8 cores and under 100 minutes on 2 cores
+    (`taskset -c 0,1`) are unverified. The runs of `make ci` on the shared
+    machine did not complete at load averages of 27 to 53
+    (verification and sign-off document, section 2.3).
+17. Each proof task has a wall-clock limit of 300 s and each mutant build
+    one of 900 s. On the loaded machine sx_dat_fq prove stopped at 304 s
+    and 305 s, sx_itr_adm prove at 303 s, and the builds of m17, m18 and
+    m33 ran past 900 s, so `formal` and `mutants`, and with them `make ci`,
+    can fail for load alone.
