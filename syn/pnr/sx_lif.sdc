@@ -1,0 +1,164 @@
+# =============================================================================
+# sx_lif.sdc : line interface constraints, six clock domains
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+set lif_core_period 1875
+set lif_lane_period 2289
+set lif_lanes       4
+
+create_clock -name clk -period $lif_core_period [get_ports clk]
+for {set lane 0} {$lane < $lif_lanes} {incr lane} {
+  create_clock -name rx_lane_clk$lane -period $lif_lane_period [get_ports "rx_lane_clk\[$lane\]"]
+}
+create_clock -name tx_lane_clk -period $lif_lane_period [get_ports tx_lane_clk]
+
+set lif_clocks {clk rx_lane_clk0 rx_lane_clk1 rx_lane_clk2 rx_lane_clk3 tx_lane_clk}
+
+# -----------------------------------------------------------------------------
+# Asynchronous domains
+# -----------------------------------------------------------------------------
+# The six clocks are unrelated. -allow_paths keeps the crossings timed,
+# because OpenSTA drops a max delay on a path between asynchronous groups.
+# A crossing left without a max delay below is then timed against the
+# nearest pair of edges and shows up as a violation.
+set lif_groups {}
+foreach name $lif_clocks {
+  lappend lif_groups -group [get_clocks $name]
+}
+set_clock_groups -name lif_async -asynchronous -allow_paths {*}$lif_groups
+
+# Hold between unrelated edges has no meaning
+foreach from $lif_clocks {
+  foreach to $lif_clocks {
+    if {$from ne $to} {
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Crossings
+# -----------------------------------------------------------------------------
+# Every bound is one period of the receiving clock, with the clock trees
+# left out (-ignore_clock_latency, the datapath-only form of OpenSTA).
+#
+# Gray-coded pointers and counts and the sx_sync levels: every bit of a
+# gray code must reach its capture flop within one receiving period, so
+# the synchronized value is never more than one step old.
+#
+# FIFO storage to the read-clock register: an entry is written on the
+# edge that advances the write pointer, and that pointer takes two read
+# edges to cross, so one read period bounds the path through the read mux.
+#
+# Reset ports into the reset synchronizers of another domain: assertion is
+# asynchronous and the release is resynchronized, so one receiving period
+# bounds it like any other synchronizer input.
+#
+# The top bit of a gray pointer equals the top bit of its binary pointer,
+# so synthesis can keep either name on that net and both are listed.
+set lif_sync_nets [get_nets -quiet -hierarchical {
+  *afifo_wr_gray_q* *afifo_rd_gray_q* *afifo_wr_bin_q* *afifo_rd_bin_q*
+  *rxq_ovf_toggle_q *txl_run_q *txl_underflow_toggle_q
+  *txr_cycle_gray_q* *txr_lane_up_q
+}]
+set lif_data_nets [get_nets -quiet -hierarchical *u_fifo.g_slice*.g_entry*.word_q*]
+
+if {[llength $lif_sync_nets] == 0 || [llength $lif_data_nets] == 0} {
+  error "sx_lif.sdc: crossing nets not found in the netlist"
+}
+
+# The crossings pass through the drivers of these nets. OpenSTA 3.1 stops
+# on a -through list of nets combined with -from and -to clocks, so the
+# driver pins are given instead.
+set lif_sync_pins [get_pins -of_objects $lif_sync_nets -filter "direction == output"]
+set lif_data_pins [get_pins -of_objects $lif_data_nets -filter "direction == output"]
+
+proc lif_period {name} {
+  return [get_property [get_clocks $name] period]
+}
+
+foreach from $lif_clocks {
+  foreach to $lif_clocks {
+    if {$from eq $to} {
+      continue
+    }
+    set bound [lif_period $to]
+    set_max_delay $bound -ignore_clock_latency \
+        -from [get_clocks $from] -through $lif_sync_pins -to [get_clocks $to]
+    set_max_delay $bound -ignore_clock_latency \
+        -from [get_clocks $from] -through $lif_data_pins -to [get_clocks $to]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# A fifth of the receiving or sending period is given to the far flop and
+# the wire at each port. The shortest source is a flop whose clock to
+# output is above 30 ps at the fast corner, and the receiving flop's hold
+# time is taken as zero. Port delays are taken from the clock pin of one of
+# the block's own flops of that domain, as in the unit constraints, so that
+# port hold checks do not count the clock tree as skew.
+set lif_input_min  30
+set lif_output_min 0
+
+proc lif_port_clock {name} {
+  set pins {}
+  foreach pin [all_registers -clock [get_clocks $name] -clock_pins] {
+    lappend pins [get_full_name $pin]
+  }
+  set reference [lindex [lsort $pins] 0]
+  if {$reference eq ""} {
+    return [list -clock $name]
+  }
+  return [list -clock $name -reference_pin [get_pins $reference]]
+}
+
+proc lif_ports {name inputs outputs} {
+  global lif_input_min lif_output_min
+  set budget [expr {[lif_period $name] / 5.0}]
+  set port_clock [lif_port_clock $name]
+  if {[llength $inputs] > 0} {
+    set_input_delay  -max $budget         {*}$port_clock $inputs
+    set_input_delay  -min $lif_input_min  {*}$port_clock $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $budget         {*}$port_clock $outputs
+    set_output_delay -min $lif_output_min {*}$port_clock $outputs
+  }
+}
+
+# Core ports, rst_n included
+lif_ports clk \
+    [get_ports {rst_n tx_data* tx_valid psel penable pwrite paddr* pwdata*}] \
+    [get_ports {rx_data* rx_valid rx_sof tx_req prdata* pready pslverr}]
+
+# Receive lanes
+for {set lane 0} {$lane < $lif_lanes} {incr lane} {
+  set first [expr {64 * $lane}]
+  set lane_inputs [list [get_ports "rx_lane_rst_n\[$lane\]"]]
+  for {set bit $first} {$bit < $first + 64} {incr bit} {
+    lappend lane_inputs [get_ports "rx_lane_data\[$bit\]"]
+  }
+  lif_ports rx_lane_clk$lane $lane_inputs {}
+}
+
+# Transmit lane
+lif_ports tx_lane_clk [get_ports tx_lane_rst_n] [get_ports tx_lane_data*]
+
+# Each reset port also releases a synchronizer on other clocks
+set lif_reset_homes [list rst_n clk tx_lane_rst_n tx_lane_clk]
+for {set lane 0} {$lane < $lif_lanes} {incr lane} {
+  lappend lif_reset_homes "rx_lane_rst_n\[$lane\]" rx_lane_clk$lane
+}
+foreach {port home} $lif_reset_homes {
+  foreach to $lif_clocks {
+    if {$to ne $home} {
+      set_max_delay [lif_period $to] -ignore_clock_latency \
+          -from [get_ports $port] -to [get_clocks $to]
+    }
+  }
+}
