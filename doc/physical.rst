@@ -252,3 +252,150 @@ alone passed layout with the same port budgets at +473 ps (WC), where the
 flow buffers that net, but the two paths are not closed as mapped. The
 boundary paths from sx_itr to sx_syn and from sx_aln_rx into sx_itr and
 sx_ilv pass. The run took 2 minutes 38 seconds and 4.0 GB.
+
+7 Line interface synthesis
+==========================
+
+sx_lif_top is synthesized whole by ``make synth-lif`` (``syn/lif.sh``,
+included from ``syn/lif.mk``). The netlist comes from the unit flow
+(``syn/synth.sh`` on ``rtl/sx_lif_top.f``, flat, ASAP7 RVT cells at the
+slow corner, the fakeregfile_128x64 macros of sx_lif_dsk as black boxes).
+It is timed by OpenSTA at the slow corner on data pins, with every clock
+of ``syn/pnr/sx_lif.sdc``, once as mapped and once after the rough
+placement and repair_design of ``syn/repair.sh``. The same steps are run
+a second time with the hierarchy kept, to count the cells of each unit.
+
+7.1 Constraints
+---------------
+
+``syn/pnr/sx_lif.sdc`` serves synthesis and a later layout. The clocks and
+rules are listed below.
+
+======================  =============  ======================================
+Constraint              Value          Reason
+======================  =============  ======================================
+clk                     1,875 ps       core clock
+rx_lane_clk0 to 3       2,289 ps       one clock per receive lane
+tx_lane_clk             2,289 ps       transmit lane clock
+clock groups            six groups,    the clocks are unrelated, and the
+                        asynchronous,  crossings stay timed, because OpenSTA
+                        -allow_paths   drops a max delay between asynchronous
+                                       groups
+hold across domains     false path     no relation between the edges
+gray pointers, counts   the shorter    every bit must arrive within one
+and sx_sync levels      of the two     period of the receiving clock, so the
+                        periods        captured code is at most one step old,
+                                       and within one sending period, so two
+                                       steps are never in flight at once
+FIFO storage to read    receiving      the write pointer takes two read edges
+register                period         to cross, so the entry has settled
+reset ports into        receiving      release is resynchronized by
+another domain          period         sx_rst_sync, like any synchronizer
+                                       input
+input, output delay     a fifth of     375 ps on clk ports, 457.8 ps on lane
+max                     the period     ports, rst_n and the lane resets
+                                       included
+input delay min         30 ps          as in the unit constraints
+output delay min        0 ps           as in the unit constraints
+======================  =============  ======================================
+
+The max delays leave out clock latency (-ignore_clock_latency, the
+datapath-only form of OpenSTA). They are attached to the driver pins of the
+crossing registers, found by their RTL names, and the file stops with an
+error when those names are missing. A crossing without a max delay is
+timed against the nearest pair of edges and shows as a violation, so the
+crossing slacks of section 7.3 show that the listed crossings are the only
+ones. Each timing run also passes check_setup (no unclocked register, no
+unconstrained endpoint, no loop). Resets carry no false path. Before placement their recovery and removal checks are
+switched off, because the reset nets are unbuffered.
+
+7.2 Size
+--------
+
+The flat netlist is summarized below.
+
+=========================  ==========
+Item                       Count
+=========================  ==========
+cells, as mapped           65,265
+flops                      16,235
+fakeregfile_128x64         4
+tie cells                  2,623
+instances after repair     65,838
+=========================  ==========
+
+The tie cells come from the hilomap step of ``syn/synth.sh``, which places
+one cell per constant pin, mostly on the unused set input of each flop
+with an asynchronous reset. The layout flow's synthesis shares one tie
+cell (hilomap -singleton), so about 62,600 cells remain. Either figure is above the 40,000 cells planned for a whole
+layout of sx_lif_top.
+
+The cells of each unit, with the hierarchy kept and before tie cells, are
+listed below. Each unit's count holds its leaves: the receive FIFOs are
+part of sx_lif_rxq, sx_lif_lane_srch of sx_lif_lane, and the transmit FIFO,
+sx_lif_tx_frm, sx_lif_tx_lane and sx_lif_tx_req of sx_lif_tx.
+
+====================  =========  ============  ==========
+Unit                  Instances  Cells each    Cells
+====================  =========  ============  ==========
+sx_lif_rxq            4          4,478         17,912
+sx_lif_afifo, rx      4          4,265         17,060
+sx_lif_lane           4          2,641-2,661   10,613
+sx_lif_lane_srch      4          1,999         7,996
+sx_lif_dsk            1          1,877         1,877
+sx_lif_rxm            1          6,738         6,738
+sx_lif_tx             1          24,180        24,180
+sx_lif_afifo, tx      1          16,526        16,526
+sx_lif_tx_frm         1          6,762         6,762
+sx_lif_tx_lane        1          818           818
+sx_lif_tx_req         1          70            70
+sx_lif_csr            1          2,469         2,469
+sx_rst_sync           11         4             44
+reset gates           1          5             5
+sx_lif_top                                     63,838
+====================  =========  ============  ==========
+
+The five asynchronous FIFOs hold 33,586 cells, over half of the design.
+Each stored bit is a DFFHQx4 flop with an AND2 and AO21 hold mux in front
+of it, because the library has no enable flop, and a share of the AND-OR
+read mux behind it. The transmit FIFO alone stores 16 words of 256 bits
+(4,096 flops). A design below 40,000 cells would keep the FIFO entries in
+the platform's 1R1W register files, whose write and read ports have their
+own clocks (fakeregfile_32x46: two per receive lane and six for the
+transmit FIFO), behind a two-clock wrapper. That removes about 30,000
+cells and adds one read cycle to each FIFO. A clock gate per entry instead
+of the hold muxes saves at most one cell per stored bit (8,192 bits),
+which is not enough alone. Neither option has been synthesized.
+
+7.3 Timing
+----------
+
+The worst setup slack of each clock in picoseconds is listed below, for
+paths inside the domain (ports included) and for the crossings into it.
+
+==================  ===========  =============  ===========  =============
+Clock               Inside,      Inside,        Crossings,   Crossings,
+                    mapped       repaired       mapped       repaired
+==================  ===========  =============  ===========  =============
+clk                 +557.8       +584.6         +1,523.9     +1,523.9
+rx_lane_clk0        +1,650.5     +1,650.5       +1,704.4     +1,704.4
+rx_lane_clk1        +1,556.2     +1,556.2       +1,695.3     +1,695.3
+rx_lane_clk2        +1,625.2     +1,625.2       +1,703.7     +1,703.7
+rx_lane_clk3        +1,608.6     +1,608.6       +1,704.0     +1,704.0
+tx_lane_clk         +1,606.8     +1,606.8       +1,710.7     +1,710.7
+==================  ===========  =============  ===========  =============
+
+No path has negative slack. As mapped, the worst path is in sx_lif_lane of
+lane 2. It starts at a register that drives 138 loads unbuffered (525 ps on
+its output) and ends at lane_fcnt. After repair_design, which inserted 573
+buffers, that load is split and the worst path (+584.6 ps) runs between
+two registers on core_rst_n through 25 cells of logic. The worst crossing
+is the FIFO data path of lane 2 from its storage (rx_lane_clk2) into
+rxq_data_q (clk), 343 ps against the 1,875 ps bound. Into each lane clock
+the worst crossing is the top bit of a gray pointer from clk, bounded by
+the 1,875 ps sending period. repair_design counts wire capacitance as
+zero, so its figures are optimistic. The reset max delays act only on
+recovery and removal checks, so they are not exercised by this run.
+
+``make synth-lif`` took 3 minutes 10 seconds on the shared machine, with
+no process above 0.6 GB.

@@ -1,9 +1,7 @@
 # =============================================================================
 # lif_report.tcl : worst slack of each line interface clock
 # =============================================================================
-# Sourced by syn/lif.sh in sta and openroad after the constraints. Prints one
-# "slack" line per clock for paths inside the domain (ports included) and one
-# for the crossings into it, then the worst path of the design in full.
+# Sourced by syn/lif.sh in sta and openroad after the constraints
 
 # Data pins only, because the resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
@@ -49,6 +47,15 @@ proc lif_worst {label from to} {
       [get_full_name $start] [get_full_name $end] [lif_point_name $start] [lif_point_name $end]]
 }
 
+# Every register clocked, every endpoint constrained, no loop
+if {[check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops \
+    -generated_clocks]} {
+  puts "setup_check clean"
+} else {
+  puts "setup_check dirty"
+}
+
+# Paths inside each domain, ports included, and crossings into it
 foreach name $lif_clocks {
   lif_worst $name [get_clocks $name] [get_clocks $name]
   set others {}

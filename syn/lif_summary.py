@@ -56,7 +56,7 @@ def read_stat(path):
             current = None
             continue
         match = CELL_LINE.match(line)
-        if current is not None and match and match.group(3) not in ("cells", "wires", "bits"):
+        if current is not None and match and match.group(3) not in ("cells", "wires", "ports", "submodules"):
             current[match.group(3).lstrip("\\")] = int(match.group(1))
     if not modules:
         fail(f"{path} holds no module")
@@ -107,6 +107,8 @@ def read_slacks(path):
     text = path.read_text()
     if "report end" not in text:
         fail(f"{path} has no timing report")
+    if "setup_check clean" not in text:
+        fail(f"{path}: check_setup found unclocked, unconstrained or looped logic")
     slacks = {}
     worst = None
     instance_count = None
@@ -163,10 +165,11 @@ def main():
         matched = [name for name in hier if base_name(name) == unit]
         if not matched:
             fail(f"{units / 'stat.txt'} has no module {unit}")
-        for name in sorted(matched):
-            number = count.get(name, 0)
-            print(f"unit {name} instances {number} cells {sizes[name]} all {number * sizes[name]}")
-
+        number = sum(count.get(name, 0) for name in matched)
+        each = sorted({sizes[name] for name in matched})
+        spread = f"{each[0]}" if len(each) == 1 else f"{each[0]}-{each[-1]}"
+        total = sum(count.get(name, 0) * sizes[name] for name in matched)
+        print(f"unit {unit:18s} instances {number:3d} cells {spread:>11s} total {total}")
 
 if __name__ == "__main__":
     main()

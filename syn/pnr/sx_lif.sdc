@@ -42,12 +42,14 @@ foreach from $lif_clocks {
 # -----------------------------------------------------------------------------
 # Crossings
 # -----------------------------------------------------------------------------
-# Every bound is one period of the receiving clock, with the clock trees
-# left out (-ignore_clock_latency, the datapath-only form of OpenSTA).
+# Every bound is at most one period of the receiving clock, with the clock
+# trees left out (-ignore_clock_latency, the datapath-only form of OpenSTA).
 #
 # Gray-coded pointers and counts and the sx_sync levels: every bit of a
 # gray code must reach its capture flop within one receiving period, so
-# the synchronized value is never more than one step old.
+# the synchronized value is never more than one step old. The bound is also
+# kept within one sending period, because a gray code can step on every
+# sending edge and two steps in flight at once could be captured mixed.
 #
 # FIFO storage to the read-clock register: an entry is written on the
 # edge that advances the write pointer, and that pointer takes two read
@@ -70,7 +72,7 @@ if {[llength $lif_sync_nets] == 0 || [llength $lif_data_nets] == 0} {
   error "sx_lif.sdc: crossing nets not found in the netlist"
 }
 
-# The crossings pass through the drivers of these nets. OpenSTA 3.1 stops
+# The crossings pass through the drivers of these nets. OpenSTA 3.1 crashes
 # on a -through list of nets combined with -from and -to clocks, so the
 # driver pins are given instead.
 set lif_sync_pins [get_pins -of_objects $lif_sync_nets -filter "direction == output"]
@@ -85,10 +87,11 @@ foreach from $lif_clocks {
     if {$from eq $to} {
       continue
     }
-    set bound [lif_period $to]
-    set_max_delay $bound -ignore_clock_latency \
+    set read_period [lif_period $to]
+    set sync_bound [expr {min([lif_period $from], $read_period)}]
+    set_max_delay $sync_bound -ignore_clock_latency \
         -from [get_clocks $from] -through $lif_sync_pins -to [get_clocks $to]
-    set_max_delay $bound -ignore_clock_latency \
+    set_max_delay $read_period -ignore_clock_latency \
         -from [get_clocks $from] -through $lif_data_pins -to [get_clocks $to]
   }
 }
