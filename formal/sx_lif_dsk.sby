@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 12
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . sx_lif_dsk_ram.sv sx_lif_dsk.v sx_lif_dsk_fv.sv --top sx_lif_dsk_fv
+prep -top sx_lif_dsk_fv
+flatten
+setundef -undriven -anyseq
+opt -fast
+
+[files]
+../rtl/include/sx_lif_params.vh
+sx_lif_dsk_ram.sv
+../rtl/sx_lif_dsk.v
+sx_lif_dsk_fv.sv
