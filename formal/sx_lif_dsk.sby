@@ -1,10 +1,13 @@
 [tasks]
 prove
+bmc
 cover
 
 [options]
 prove: mode prove
 prove: depth 3
+bmc: mode bmc
+bmc: depth 20
 cover: mode cover
 cover: depth 12
 timeout 300

@@ -1,0 +1,93 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_formal_planted.sh : line interface proofs on planted faults
+# =============================================================================
+# usage: scripts/run_formal_planted.sh [FAULT...]
+#
+# The faults are deliberate test bugs. Each is applied to a copy of the
+# committed tree under build/formal/planted/<fault>/, never to the working
+# tree. Every fault must end its prove task other than PASS.
+set -uo pipefail
+
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+work="${root}/build/formal/planted"
+export TMPDIR=/tmp
+
+# -----------------------------------------------------------------------------
+# Fault table: name, harness, file, old text, new text
+# -----------------------------------------------------------------------------
+faults=(
+  "full_late|sx_lif_afifo|rtl/sx_lif_afifo.v|(afifo_wr_level == DEPTH[PTR_W-1:0]);|(afifo_wr_level == DEPTH[PTR_W-1:0] + 1'b1);"
+  "wr_gray_bits|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_wr_bin_next ^ (afifo_wr_bin_next >> 1);|afifo_wr_bin_next ^ (afifo_wr_bin_q >> 1);"
+  "rd_gray_lag|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_rd_gray_q <= afifo_rd_gray_next;|afifo_rd_gray_q <= afifo_rd_bin_q ^ (afifo_rd_bin_q >> 1);"
+  "rd_sel_reverse|sx_lif_afifo|rtl/sx_lif_afifo.v|rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};|rd_sel_q <= {rd_sel_q[0], rd_sel_q[DEPTH-1:1]};"
+  "wr_gray_no_reset|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_wr_gray_q <= {PTR_W{1'b0}};|afifo_wr_gray_q <= afifo_wr_gray_q;"
+  "dsk_read_any|sx_lif_dsk|rtl/sx_lif_dsk.v|assign dsk_rd_en = dsk_active \&\& (\&dsk_nonempty);|assign dsk_rd_en = dsk_active \&\& (|dsk_nonempty);"
+  "dsk_level_both|sx_lif_dsk|rtl/sx_lif_dsk.v|end else if (!dsk_wr_en[buf_lane] \&\& dsk_rd_en) begin|end else if (dsk_rd_en) begin"
+  "dsk_full_late|sx_lif_dsk|rtl/sx_lif_dsk.v|== LEVEL_FULL);|== LEVEL_FULL + 1'b1);"
+)
+
+selected=("$@")
+failed=0
+
+for entry in "${faults[@]}"; do
+  IFS='|' read -r name harness file old new <<< "${entry}"
+  old=${old//\\&/&}
+  new=${new//\\&/&}
+  if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" ${name} "* ]]; then
+    continue
+  fi
+
+  # ---------------------------------------------------------------------------
+  # Copy and fault
+  # ---------------------------------------------------------------------------
+  copy="${work}/${name}"
+  rm -rf "${copy}"
+  mkdir -p "${copy}"
+  git -C "${root}" archive HEAD | tar -x -C "${copy}"
+  if ! python3 - "${copy}/${file}" "${old}" "${new}" << 'PY'; then
+import sys
+path, old, new = sys.argv[1:4]
+text = open(path).read()
+if text.count(old) != 1:
+    sys.exit(f"run_formal_planted: {path}: expected one match of {old!r}")
+open(path, "w").write(text.replace(old, new))
+PY
+    echo "planted: ${name}: ERROR, fault not applied"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # ---------------------------------------------------------------------------
+  # Prove and bmc tasks
+  # ---------------------------------------------------------------------------
+  line="planted: ${name}"
+  for task in prove bmc; do
+    dir="${copy}/build/${task}"
+    start=$(date +%s)
+    (cd "${copy}/formal" && timeout 600 sby -f -d "${dir}" "${harness}.sby" "${task}") \
+      > "${dir}.log" 2>&1
+    elapsed=$(($(date +%s) - start))
+    status="MISSING"
+    if [[ -f "${dir}/status" ]]; then
+      status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
+    fi
+    where=$(grep -m1 -oE "Assert failed in [^:]+: [^ ]+" "${dir}.log" | sed 's/.*: //')
+    step=$(grep -m1 -oE "(BMC|induction) failed.*|step [0-9]+" "${dir}.log" | head -1)
+    text=""
+    if [[ -n "${where}" ]]; then
+      src=${where%%:*}
+      num=${where#*:}
+      num=${num%%.*}
+      text=$(sed -n "${num}p" "${copy}/formal/${src}" | sed 's/^ *//')
+    fi
+    line+=" | ${task} ${status} ${elapsed} s ${where} ${text}"
+    if [[ "${task}" == "prove" && "${status}" == "PASS" ]]; then
+      failed=$((failed + 1))
+    fi
+  done
+  echo "${line}"
+done
+
+echo "planted: ${failed} faults not found"
+[[ ${failed} -eq 0 ]]
