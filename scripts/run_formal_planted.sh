@@ -6,7 +6,7 @@
 #
 # The faults are deliberate test bugs. Each is applied to a copy of the
 # committed tree under build/formal/planted/<fault>/, never to the working
-# tree. Every fault must end its prove task other than PASS.
+# tree. Every fault must end its prove task in FAIL or UNKNOWN.
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -22,8 +22,8 @@ faults=(
   "rd_gray_lag|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_rd_gray_q <= afifo_rd_gray_next;|afifo_rd_gray_q <= afifo_rd_bin_q ^ (afifo_rd_bin_q >> 1);"
   "rd_sel_reverse|sx_lif_afifo|rtl/sx_lif_afifo.v|rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};|rd_sel_q <= {rd_sel_q[0], rd_sel_q[DEPTH-1:1]};"
   "wr_gray_no_reset|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_wr_gray_q <= {PTR_W{1'b0}};|afifo_wr_gray_q <= afifo_wr_gray_q;"
-  "dsk_read_any|sx_lif_dsk|rtl/sx_lif_dsk.v|assign dsk_rd_en = dsk_active \&\& (\&dsk_nonempty);|assign dsk_rd_en = dsk_active \&\& (|dsk_nonempty);"
-  "dsk_level_both|sx_lif_dsk|rtl/sx_lif_dsk.v|end else if (!dsk_wr_en[buf_lane] \&\& dsk_rd_en) begin|end else if (dsk_rd_en) begin"
+  "dsk_read_any|sx_lif_dsk|rtl/sx_lif_dsk.v|assign dsk_rd_en = dsk_active && (&dsk_nonempty);|assign dsk_rd_en = dsk_active && (|dsk_nonempty);"
+  "dsk_level_both|sx_lif_dsk|rtl/sx_lif_dsk.v|end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin|end else if (dsk_rd_en) begin"
   "dsk_full_late|sx_lif_dsk|rtl/sx_lif_dsk.v|== LEVEL_FULL);|== LEVEL_FULL + 1'b1);"
 )
 
@@ -32,8 +32,8 @@ failed=0
 
 for entry in "${faults[@]}"; do
   IFS='|' read -r name harness file old new <<< "${entry}"
-  old=${old//\\&/&}
-  new=${new//\\&/&}
+  old=${old//\&/&}
+  new=${new//\&/&}
   if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" ${name} "* ]]; then
     continue
   fi
@@ -43,7 +43,7 @@ for entry in "${faults[@]}"; do
   # ---------------------------------------------------------------------------
   copy="${work}/${name}"
   rm -rf "${copy}"
-  mkdir -p "${copy}"
+  mkdir -p "${copy}/build"
   git -C "${root}" archive HEAD | tar -x -C "${copy}"
   if ! python3 - "${copy}/${file}" "${old}" "${new}" << 'PY'; then
 import sys
@@ -82,7 +82,9 @@ PY
       text=$(sed -n "${num}p" "${copy}/formal/${src}" | sed 's/^ *//')
     fi
     line+=" | ${task} ${status} ${elapsed} s ${where} ${text}"
-    if [[ "${task}" == "prove" && "${status}" == "PASS" ]]; then
+    # A fault is found when the proof fails or its induction step fails.
+    # A pass, an error or a time-out is not.
+    if [[ "${task}" == "prove" && "${status}" != "FAIL" && "${status}" != "UNKNOWN" ]]; then
       failed=$((failed + 1))
     fi
   done
