@@ -17,23 +17,21 @@ export TMPDIR=/tmp
 # Fault table: name, harness, file, old text, new text
 # -----------------------------------------------------------------------------
 faults=(
-  "full_late|sx_lif_afifo|rtl/sx_lif_afifo.v|(afifo_wr_level == DEPTH[PTR_W-1:0]);|(afifo_wr_level == DEPTH[PTR_W-1:0] + 1'b1);"
-  "wr_gray_bits|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_wr_bin_next ^ (afifo_wr_bin_next >> 1);|afifo_wr_bin_next ^ (afifo_wr_bin_q >> 1);"
-  "rd_gray_lag|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_rd_gray_q <= afifo_rd_gray_next;|afifo_rd_gray_q <= afifo_rd_bin_q ^ (afifo_rd_bin_q >> 1);"
-  "rd_sel_reverse|sx_lif_afifo|rtl/sx_lif_afifo.v|rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};|rd_sel_q <= {rd_sel_q[0], rd_sel_q[DEPTH-1:1]};"
-  "wr_gray_no_reset|sx_lif_afifo|rtl/sx_lif_afifo.v|afifo_wr_gray_q <= {PTR_W{1'b0}};|afifo_wr_gray_q <= afifo_wr_gray_q;"
-  "dsk_read_any|sx_lif_dsk|rtl/sx_lif_dsk.v|assign dsk_rd_en = dsk_active && (&dsk_nonempty);|assign dsk_rd_en = dsk_active && (|dsk_nonempty);"
-  "dsk_level_both|sx_lif_dsk|rtl/sx_lif_dsk.v|end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin|end else if (dsk_rd_en) begin"
-  "dsk_full_late|sx_lif_dsk|rtl/sx_lif_dsk.v|== LEVEL_FULL);|== LEVEL_FULL + 1'b1);"
+  "full_late#sx_lif_afifo#rtl/sx_lif_afifo.v#(afifo_wr_level == DEPTH[PTR_W-1:0]);#(afifo_wr_level == DEPTH[PTR_W-1:0] + 1'b1);"
+  "wr_gray_bits#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_bin_next ^ (afifo_wr_bin_next >> 1);#afifo_wr_bin_next ^ (afifo_wr_bin_q >> 1);"
+  "rd_gray_lag#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_rd_gray_q <= afifo_rd_gray_next;#afifo_rd_gray_q <= afifo_rd_bin_q ^ (afifo_rd_bin_q >> 1);"
+  "rd_sel_reverse#sx_lif_afifo#rtl/sx_lif_afifo.v#rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};#rd_sel_q <= {rd_sel_q[0], rd_sel_q[DEPTH-1:1]};"
+  "wr_gray_no_reset#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_gray_q <= {PTR_W{1'b0}};#afifo_wr_gray_q <= afifo_wr_gray_q;"
+  "dsk_read_any#sx_lif_dsk#rtl/sx_lif_dsk.v#assign dsk_rd_en = dsk_active && (&dsk_nonempty);#assign dsk_rd_en = dsk_active && (|dsk_nonempty);"
+  "dsk_level_both#sx_lif_dsk#rtl/sx_lif_dsk.v#end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin#end else if (dsk_rd_en) begin"
+  "dsk_full_late#sx_lif_dsk#rtl/sx_lif_dsk.v#== LEVEL_FULL);#== LEVEL_FULL + 1'b1);"
 )
 
 selected=("$@")
 failed=0
 
 for entry in "${faults[@]}"; do
-  IFS='|' read -r name harness file old new <<< "${entry}"
-  old=${old//\&/&}
-  new=${new//\&/&}
+  IFS='#' read -r name harness file old new <<< "${entry}"
   if [[ ${#selected[@]} -gt 0 && " ${selected[*]} " != *" ${name} "* ]]; then
     continue
   fi

@@ -104,6 +104,11 @@ module sx_lif_afifo_chk #(
       int'(afifo_wr_level) >= stored && int'(afifo_wr_level) <= DEPTH)
   else $error("a_wr_level_bound: write level %0d with %0d stored", afifo_wr_level, stored);
 
+  a_wr_empty_after_reset :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+      (write_count == 0) |-> (afifo_wr_level == 0 && !afifo_wr_full))
+  else $error("a_wr_empty_after_reset: write level %0d before the first write", afifo_wr_level);
+
   // ===========================================================================
   // Read side
   // ===========================================================================
@@ -147,6 +152,13 @@ module sx_lif_afifo_chk #(
   a_rd_level_bound :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) int'(afifo_rd_level) <= stored)
   else $error("a_rd_level_bound: read level %0d with %0d stored", afifo_rd_level, stored);
+
+  // The write count is taken across the crossing, which is safe here because
+  // the read side cannot see a write earlier than two read-clock edges later.
+  a_rd_empty_after_reset :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      (write_count == 0) |-> (afifo_rd_empty && afifo_rd_level == 0))
+  else $error("a_rd_empty_after_reset: read side not empty before the first write");
 
   a_rd_order :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)

@@ -23,6 +23,7 @@ module sx_lif_dsk_chk #(
 );
 
   localparam int CntW = 32;
+  localparam int Depth = 1 << (LEVEL_W - 1);
 
   // ---------------------------------------------------------------------------
   // Lockstep read
@@ -105,6 +106,10 @@ module sx_lif_dsk_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (dsk_state_q != '0) |->
           (chk_wr_q[lane] - chk_rd_q[lane] == CntW'(dsk_level_q[lane*LEVEL_W+:LEVEL_W])));
+
+      a_no_write_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dsk_wr_en[lane] |-> (int'(dsk_level_q[lane*LEVEL_W+:LEVEL_W]) < Depth));
 
       a_reads_in_lockstep :
       assert property (@(posedge clk) disable iff (!rst_n) chk_rd_q[lane] == chk_rd_q[0]);
