@@ -17,7 +17,8 @@ multiclock on
 timeout 300
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc --keep-going bitwuzla
+~bmc: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=2

@@ -13,7 +13,8 @@ cover: depth 12
 timeout 300
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc --keep-going bitwuzla
+~bmc: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . sx_lif_dsk_ram.sv sx_lif_dsk.v sx_lif_dsk_fv.sv --top sx_lif_dsk_fv

@@ -21,7 +21,7 @@ faults=(
   "wr_gray_bits#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_bin_next ^ (afifo_wr_bin_next >> 1);#afifo_wr_bin_next ^ (afifo_wr_bin_q >> 1);"
   "rd_gray_lag#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_rd_gray_q <= afifo_rd_gray_next;#afifo_rd_gray_q <= afifo_rd_bin_q ^ (afifo_rd_bin_q >> 1);"
   "rd_sel_reverse#sx_lif_afifo#rtl/sx_lif_afifo.v#rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};#rd_sel_q <= {rd_sel_q[0], rd_sel_q[DEPTH-1:1]};"
-  "wr_gray_no_reset#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_gray_q <= {PTR_W{1'b0}};#afifo_wr_gray_q <= afifo_wr_gray_q;"
+  "wr_gray_reset_one#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_gray_q <= {PTR_W{1'b0}};#afifo_wr_gray_q <= {{(PTR_W - 1) {1'b0}}, 1'b1};"
   "dsk_read_any#sx_lif_dsk#rtl/sx_lif_dsk.v#assign dsk_rd_en = dsk_active && (&dsk_nonempty);#assign dsk_rd_en = dsk_active && (|dsk_nonempty);"
   "dsk_level_both#sx_lif_dsk#rtl/sx_lif_dsk.v#end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin#end else if (dsk_rd_en) begin"
   "dsk_full_late#sx_lif_dsk#rtl/sx_lif_dsk.v#== LEVEL_FULL);#== LEVEL_FULL + 1'b1);"
@@ -70,16 +70,18 @@ PY
     if [[ -f "${dir}/status" ]]; then
       status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
     fi
-    where=$(grep -m1 -oE "Assert failed in [^:]+: [^ ]+" "${dir}.log" | sed 's/.*: //')
-    step=$(grep -m1 -oE "(BMC|induction) failed.*|step [0-9]+" "${dir}.log" | head -1)
-    text=""
-    if [[ -n "${where}" ]]; then
-      src=${where%%:*}
-      num=${where#*:}
-      num=${num%%.*}
-      text=$(sed -n "${num}p" "${copy}/formal/${src}" | sed 's/^ *//')
-    fi
-    line+=" | ${task} ${status} ${elapsed} s ${where} ${text}"
+    # Every failed assertion, by label or by its source line
+    where=""
+    while read -r place; do
+      if [[ "${place}" == *:* ]]; then
+        src=${place%%:*}
+        num=${place#*:}
+        num=${num%%.*}
+        place="line ${num} $(sed -n "${num}p" "${copy}/formal/${src}" | sed 's/^ *//')"
+      fi
+      where+=" [${place}]"
+    done < <(grep -oE "Assert failed in [^:]+: [^ ]+" "${dir}.log" | sed 's/.*: //' | sort -u)
+    line+=" | ${task} ${status} ${elapsed} s${where}"
     # A fault is found when the proof fails or its induction step fails.
     # A pass, an error or a time-out is not.
     if [[ "${task}" == "prove" && "${status}" != "FAIL" && "${status}" != "UNKNOWN" ]]; then
