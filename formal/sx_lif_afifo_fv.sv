@@ -192,6 +192,12 @@ module sx_lif_afifo_fv #(
     for (genvar e = 0; e < DEPTH; e = e + 1) begin : g_entry
       assign entry[e][LSB+:BITS] = u_dut.g_slice[s].g_entry[e].word_q;
     end
+
+    // Entry selects follow the pointers
+    always @* begin
+      a_wr_sel : assert (wr_sel[s] == (1 << wr_bin[ADDR_W-1:0]));
+      a_rd_sel : assert (rd_sel[s] == (1 << rd_bin[ADDR_W-1:0]));
+    end
   end
 
   // ===========================================================================
@@ -227,10 +233,6 @@ module sx_lif_afifo_fv #(
     a_rd_ptr : assert (rd_bin == rd_count_q);
     a_wr_gray : assert (u_dut.afifo_wr_gray_q == (wr_bin ^ (wr_bin >> 1)));
     a_rd_gray : assert (u_dut.afifo_rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
-    for (int s = 0; s < SLICES; s = s + 1) begin
-      assert (wr_sel[s] == (1 << wr_bin[ADDR_W-1:0]));
-      assert (rd_sel[s] == (1 << rd_bin[ADDR_W-1:0]));
-    end
 
     // Synchronizer stages hold older pointers in order
     a_rd_chain :

@@ -148,51 +148,51 @@ module sx_lif_dsk_fv (
     assign lane_level[g]  = level[g*LEVEL_W+:LEVEL_W];
     assign lane_wr_ptr[g] = wr_ptr[g*ADDR_W+:ADDR_W];
     assign lane_rd_ptr[g] = rd_ptr[g*ADDR_W+:ADDR_W];
-  end
 
-  always @* begin : p_assert
-    integer lane;
-    if (rst_n) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
+    always @* begin
+      if (rst_n) begin
         // Lockstep read only when every buffer holds a word
         if (rd_en) begin
-          assert (lane_level[lane] != 0 && state != ST_IDLE);
+          a_read_holds : assert (lane_level[g] != 0 && state != ST_IDLE);
         end
 
         // No write into a full buffer
-        if (wr_en[lane]) begin
-          assert (lane_level[lane] < DEPTH);
+        if (wr_en[g]) begin
+          a_write_room : assert (lane_level[g] < DEPTH);
         end
 
         // Reads stay in lockstep and the level is written less read
-        assert (rd_count[lane] == rd_count[0]);
+        a_read_lockstep : assert (rd_count[g] == rd_count[0]);
         if (state != ST_IDLE) begin
-          assert ({1'b0, lane_level[lane]} == wr_count[lane] - rd_count[lane]);
+          a_level_count : assert ({1'b0, lane_level[g]} == wr_count[g] - rd_count[g]);
         end
 
         // Every word after the first written one is written
-        assert (in_count[lane] == wr_count[lane]);
-        if (state == ST_ALIGNED) begin
-          assert (open_q[lane]);
-        end
+        a_all_written : assert (in_count[g] == wr_count[g]);
 
         // Invariants for the induction
-        assert (lane_level[lane] <= DEPTH);
-        assert (lane_wr_ptr[lane] - lane_rd_ptr[lane] == lane_level[lane][ADDR_W-1:0]);
+        if (state == ST_ALIGNED) begin
+          a_aligned_open : assert (open_q[g]);
+        end
+        a_level_max : assert (lane_level[g] <= DEPTH);
+        a_ptr_level : assert (lane_wr_ptr[g] - lane_rd_ptr[g] == lane_level[g][ADDR_W-1:0]);
         if (state == ST_IDLE) begin
-          assert (lane_level[lane] == 0 && wr_count[lane] == 0 && rd_count[lane] == 0);
-          assert (in_count[lane] == 0 && !open_q[lane]);
+          a_idle_empty :
+          assert (lane_level[g] == 0 && wr_count[g] == 0 && rd_count[g] == 0 &&
+                  in_count[g] == 0 && !open_q[g]);
         end
-        assert (open_q[lane] == u_dut.dsk_open_q[lane]);
-        if (!open_q[lane]) begin
-          assert (wr_count[lane] == 0 && in_count[lane] == 0 && lane_level[lane] == 0);
+        a_open : assert (open_q[g] == u_dut.dsk_open_q[g]);
+        if (!open_q[g]) begin
+          a_closed_empty : assert (wr_count[g] == 0 && in_count[g] == 0 && lane_level[g] == 0);
         end
       end
+    end
+  end
 
-      // A valid word left unwritten while aligned ends the alignment
-      if (dropped_q) begin
-        a_drop_loses : assert (state == ST_IDLE);
-      end
+  // A valid word left unwritten while aligned ends the alignment
+  always @* begin
+    if (rst_n && dropped_q) begin
+      a_drop_loses : assert (state == ST_IDLE);
     end
   end
 

@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long]
+# usage: scripts/run_formal.sh [--long | --lif]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -32,11 +32,23 @@ long=(
   "sx_dat_dly g16_trim8"
 )
 
+# Line interface FIFO and deskew
+lif=(
+  "sx_lif_afifo prove"
+  "sx_lif_afifo depth8"
+  "sx_lif_afifo depth16"
+  "sx_lif_afifo slices"
+  "sx_lif_afifo cover"
+  "sx_lif_dsk prove"
+  "sx_lif_dsk cover"
+)
+
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
+  --lif) proofs=("${lif[@]}") ;;
   "") ;;
   *)
-    echo "usage: $0 [--long]" >&2
+    echo "usage: $0 [--long | --lif]" >&2
     exit 1
     ;;
 esac
@@ -78,7 +90,7 @@ for entry in "${proofs[@]}"; do
     failed=$((failed + 1))
     grep -E "Assert failed|Unreached|summary" "${dir}.log" | sed 's/^/  /' | head -20
   fi
-  printf 'formal: %-12s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
+  printf 'formal: %-13s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
 done
 
 total=$(($(date +%s) - start_all))
