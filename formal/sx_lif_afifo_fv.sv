@@ -169,9 +169,9 @@ module sx_lif_afifo_fv #(
   logic [ PTR_W-1:0] rd_seen_1;
   logic [ PTR_W-1:0] wr_seen_0;
   logic [ PTR_W-1:0] wr_seen_1;
-  logic [ DEPTH-1:0] wr_sel   [SLICES];
-  logic [ DEPTH-1:0] rd_sel   [SLICES];
-  wire  [ WIDTH-1:0] entry    [ DEPTH];
+  logic [ DEPTH-1:0] wr_sel        [SLICES];
+  logic [ DEPTH-1:0] rd_sel        [SLICES];
+  wire  [ WIDTH-1:0] entry         [ DEPTH];
 
   assign wr_bin        = u_dut.afifo_wr_bin_q;
   assign rd_bin        = u_dut.afifo_rd_bin_q;
@@ -227,6 +227,17 @@ module sx_lif_afifo_fv #(
   // Invariants for the induction
   // ===========================================================================
 
+  // Pointer distances along each crossing, read pointer to write pointer
+  logic [SUM_W-1:0] rd_chain_low;
+  logic [SUM_W-1:0] rd_chain_sum;
+  logic [SUM_W-1:0] wr_chain_sum;
+  logic [SUM_W-1:0] wr_window;
+
+  assign rd_chain_low = ahead(rd_bin, wr_seen_1) + ahead(wr_seen_1, wr_seen_0);
+  assign rd_chain_sum = rd_chain_low + ahead(wr_seen_0, wr_bin);
+  assign wr_chain_sum = ahead(rd_seen_1, rd_seen_0) + ahead(rd_seen_0, rd_bin) + in_flight;
+  assign wr_window = ahead(rd_seen_1, wr_bin);
+
   always @* begin
     // Pointers follow the accepted words
     a_wr_ptr : assert (wr_bin == wr_count_q);
@@ -235,13 +246,9 @@ module sx_lif_afifo_fv #(
     a_rd_gray : assert (u_dut.afifo_rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
 
     // Synchronizer stages hold older pointers in order
-    a_rd_chain :
-    assert (ahead(rd_bin, wr_seen_1) + ahead(wr_seen_1, wr_seen_0) + ahead(wr_seen_0, wr_bin) ==
-            in_flight);
-    a_wr_chain :
-    assert (ahead(rd_seen_1, rd_seen_0) + ahead(rd_seen_0, rd_bin) + in_flight ==
-            ahead(rd_seen_1, wr_bin));
-    a_wr_window : assert (ahead(rd_seen_1, wr_bin) <= DEPTH);
+    a_rd_chain : assert (rd_chain_sum == in_flight);
+    a_wr_chain : assert (wr_chain_sum == wr_window);
+    a_wr_window : assert (wr_window <= DEPTH);
 
     // A side in reset holds the other side still
     if (!wr_rst_n) begin

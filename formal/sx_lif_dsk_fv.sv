@@ -95,7 +95,7 @@ module sx_lif_dsk_fv (
   // Words arrived since the lane's first write, written and read, counted
   // from the last flush. The counts are one bit wider than the
   // level, so a level that wraps shows as a mismatch.
-  logic [      LANES-1:0] open_q;
+  logic [        LANES-1:0] open_q;
   logic [COUNT_W*LANES-1:0] in_count_q;
   logic [COUNT_W*LANES-1:0] wr_count_q;
   logic [COUNT_W*LANES-1:0] rd_count_q;
