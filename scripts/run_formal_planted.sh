@@ -24,6 +24,7 @@ faults=(
   "wr_gray_reset_one#sx_lif_afifo#rtl/sx_lif_afifo.v#afifo_wr_gray_q <= {PTR_W{1'b0}};#afifo_wr_gray_q <= {{(PTR_W - 1) {1'b0}}, 1'b1};"
   "dsk_read_any#sx_lif_dsk#rtl/sx_lif_dsk.v#assign dsk_rd_en = dsk_active && (&dsk_nonempty);#assign dsk_rd_en = dsk_active && (|dsk_nonempty);"
   "dsk_level_both#sx_lif_dsk#rtl/sx_lif_dsk.v#end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin#end else if (dsk_rd_en) begin"
+  "dsk_not_open#sx_lif_dsk#rtl/sx_lif_dsk.v#&& (dsk_open_q[lane] ||#&& (1'b0 ||"
   "dsk_full_late#sx_lif_dsk#rtl/sx_lif_dsk.v#== LEVEL_FULL);#== LEVEL_FULL + 1'b1);"
 )
 
