@@ -1,0 +1,30 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 12
+timeout 300
+
+[engines]
+bmc: smtbmc --keep-going bitwuzla
+~bmc: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . sx_lif_dsk_ram.sv sx_lif_dsk.v sx_lif_dsk_fv.sv --top sx_lif_dsk_fv
+prep -top sx_lif_dsk_fv
+flatten
+setundef -undriven -anyseq
+opt -fast
+
+[files]
+../rtl/include/sx_lif_params.vh
+sx_lif_dsk_ram.sv
+../rtl/sx_lif_dsk.v
+sx_lif_dsk_fv.sv
