@@ -58,6 +58,11 @@ include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
 include dv/gate/gate.mk
 include dv/lif/lif.mk
+include syn/lif.mk
+
+CI_LINT  += lint-lif
+CI_ELAB  += elab-lif
+CI_TESTS += test-lif
 
 .PHONY: ci test test-long lint elab synth pnr params mutants coverage tables test-tables test-ilvsyn \
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
@@ -192,6 +197,10 @@ pnr:
 # The scripts run their parallel builds under the jobserver of this make.
 formal:
 	bash scripts/run_formal.sh
+	bash scripts/run_formal.sh --lif
+
+formal-lif:
+	bash scripts/run_formal.sh --lif
 
 # Shipped lane count and delay GROUP, a few minutes
 formal-long:
