@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long]
+# usage: scripts/run_formal.sh [--long | --lif]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -32,11 +32,23 @@ long=(
   "sx_dat_dly g16_trim8"
 )
 
+# Line interface FIFO and deskew
+lif=(
+  "sx_lif_afifo prove"
+  "sx_lif_afifo depth8"
+  "sx_lif_afifo depth16"
+  "sx_lif_afifo slices"
+  "sx_lif_afifo cover"
+  "sx_lif_dsk prove"
+  "sx_lif_dsk cover"
+)
+
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
+  --lif) proofs=("${lif[@]}") ;;
   "") ;;
   *)
-    echo "usage: $0 [--long]" >&2
+    echo "usage: $0 [--long | --lif]" >&2
     exit 1
     ;;
 esac
@@ -49,14 +61,57 @@ for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
 done
 
 mkdir -p "${work}"
-failed=0
+
+# A quarter of the jobs, because the proofs share the machine with the rest
+# of make ci and each task has a wall-clock limit of 300 s
+cores=${SX_JOBS:-$(nproc)}
+jobs=${FORMAL_JOBS:-$((cores / 4 > 0 ? cores / 4 : 1))}
 start_all=$(date +%s)
 
+# One proof: writes "status seconds" to DIR.result. Anything but PASS in the
+# status file, or no file at all, fails the run.
+prove() {
+  local name=$1
+  local task=$2
+  local dir="${work}/${name}_${task}"
+  local start
+  local status="MISSING"
+  rm -rf "${dir}" "${dir}.result"
+  start=$(date +%s)
+  (cd "${root}/formal" && sby -f -d "${dir}" "${name}.sby" "${task}") > "${dir}.log" 2>&1
+  if [[ -f "${dir}/status" ]]; then
+    status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
+  fi
+  echo "${status} $(($(date +%s) - start))" > "${dir}.result"
+}
+
+# The two longest proofs start first
+launch=()
+for entry in "${proofs[@]}"; do
+  case "${entry}" in
+    "sx_dat_fq prove" | "sx_itr_adm prove") launch=("${entry}" "${launch[@]}") ;;
+    *) launch+=("${entry}") ;;
+  esac
+done
+
+for entry in "${launch[@]}"; do
+  read -r name task <<< "${entry}"
+  [[ -f "${root}/formal/${name}.sby" ]] || continue
+  while [[ $(jobs -rp | wc -l) -ge ${jobs} ]]; do
+    wait -n || true
+  done
+  prove "${name}" "${task}" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Results in table order
+# -----------------------------------------------------------------------------
+failed=0
 for entry in "${proofs[@]}"; do
   read -r name task <<< "${entry}"
   sby_file="${root}/formal/${name}.sby"
   dir="${work}/${name}_${task}"
-  rm -rf "${dir}"
 
   if [[ ! -f "${sby_file}" ]]; then
     echo "formal: ${name} ${task}: MISSING (${sby_file})"
@@ -64,24 +119,19 @@ for entry in "${proofs[@]}"; do
     continue
   fi
 
-  start=$(date +%s)
-  (cd "${root}/formal" && sby -f -d "${dir}" "${name}.sby" "${task}") > "${dir}.log" 2>&1
-  elapsed=$(($(date +%s) - start))
-
-  # The status file holds the verdict. Anything but PASS, or no file at
-  # all, fails the run.
   status="MISSING"
-  if [[ -f "${dir}/status" ]]; then
-    status=$(awk 'NR == 1 { print $1 }' "${dir}/status")
+  elapsed=0
+  if [[ -s "${dir}.result" ]]; then
+    read -r status elapsed < "${dir}.result"
   fi
   if [[ "${status}" != "PASS" ]]; then
     failed=$((failed + 1))
     grep -E "Assert failed|Unreached|summary" "${dir}.log" | sed 's/^/  /' | head -20
   fi
-  printf 'formal: %-12s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
+  printf 'formal: %-13s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
 done
 
 total=$(($(date +%s) - start_all))
 passed=$((${#proofs[@]} - failed))
-echo "formal: ${passed} passed, ${failed} failed, ${total} s"
+echo "formal: ${passed} passed, ${failed} failed, ${total} s, ${jobs} at a time"
 [[ ${failed} -eq 0 ]]
