@@ -324,13 +324,16 @@ Realignment after a    at most 12 frames from the end of the lane-side reset
 lane reset             to the next rx_sof
 Slip detection         at the slipped lane's next marker, on clean lanes
 Receive latency        at most SX_LIF_RX_LAT_MAX = 48 clk cycles from the
-                       rx_lane_clk edge that samples the last lane word
-                       holding a bit of an output word (on the latest lane)
-                       to the clk edge at which rx_valid presents that word
+                       rx_lane_clk edge at which the latest of the four
+                       lanes samples its word of the lockstep read that
+                       completes an output word, to the clk edge at which
+                       rx_valid presents that word
 Skew tolerance         79 lane words (180 ns) between any two lanes
 =====================  ========================================================
 
 Receive latency is not fixed, because the lanes cross asynchronous FIFOs.
+Counted from an earlier lane, it adds that lane's skew, up to 79 lane
+words.
 A FAS emulated in the payload of a lane can cost one marker period (four
 frames) of alignment time, because the lane confirms one candidate at a
 time.
