@@ -293,7 +293,44 @@ flush point. itr_decoded pulses at the end of every schedule, and
 itr_scan_valid with it when the scan ran. itr_drop_cnt is registered two
 cycles after the admission decision.
 
-7.2 Reduced row count
+7.2 Admission
+-------------
+
+Every correction that leaves the map stage is offered to admission, which
+decides it two cycles later. Its bank rank rb and queue rank rq are the
+numbers of earlier valid lanes of the same cycle with the same crossing
+bank and the same flip queue. The count C of its bank FIFO, the level L of
+its flip queue and the time left T of the half-iteration (the step counter,
+SX_HALF in the first step and one less in every later step) are those of
+the cycle after the offer. The correction is admitted exactly when all of
+the following hold, and it is otherwise refused and counted.
+
+=====================  ===========================================================
+Check                  Admitted when
+=====================  ===========================================================
+FIFO push limit        rb < SX_XQ_PUSH_MAX
+FIFO room              C + SX_XQ_PUSH_MAX + rb < SX_XQ_DEPTH
+cross-update slack     C + SX_XQ_PUSH_MAX + rb + 6 ≤ T
+queue push limit       rq < SX_FQ_PUSH_MAX
+queue room             L + SX_FQ_PUSH_MAX + rq < SX_FQ_DEPTH
+flip slack             SX_FLIP_LAT + 2 + SX_FLIP_CYCLES·(L + SX_FQ_PUSH_MAX + rq) ≤ T
+=====================  ===========================================================
+
+The reserve of SX_XQ_PUSH_MAX and SX_FQ_PUSH_MAX covers the pushes of the
+cycle that the occupancies do not show yet. The 6 cycles of the
+cross-update slack are the push, the pop register, the read-modify-write
+and the read-back contract of sx_syn. The flip slack is the landing bound
+of section 8 from the push one cycle after admission.
+
+Note that the two slack checks never refuse a correction in sx_itr. The
+room checks admit positions up to 15 in the FIFO and 14 in the queue, so
+the slack checks need T ≥ 21 and T ≥ 34. A row is offered 19 cycles after
+its read step, so T is at least SX_HALF − (read steps − 1) − 19, which is 46
+when the read steps equal the read cycles and 45 at DEC_ENGINES 3 and 5,
+where they differ by one. The slack checks therefore decide only in the
+admission bench of ``test-itr``, which drives T directly.
+
+7.3 Reduced row count
 ---------------------
 
 sx_itr and sx_dat take the parameter ROWS (default 512) for formal proofs

@@ -34,6 +34,13 @@ module sx_itr_adm_chk #(
   localparam int FQ_LAND  = SX_FLIP_LAT + 1;
   // verilog_format: on
 
+  // Admission checks, in the order of the boundary tallies
+  localparam int CHECK_XQ_ROOM  = 0;
+  localparam int CHECK_XQ_SLACK = 1;
+  localparam int CHECK_FQ_ROOM  = 2;
+  localparam int CHECK_FQ_SLACK = 3;
+  localparam int CHECKS         = 4;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -114,6 +121,72 @@ module sx_itr_adm_chk #(
   end
 
   // ===========================================================================
+  // Admission rule
+  // ===========================================================================
+
+  // Each check as a margin: zero or more admits, and the value one below
+  // the smallest admitting value is exactly -1. The slack of a flip moves
+  // in steps of SX_FLIP_CYCLES, so its last admitting margin is 0 or 1.
+  int margin[LANES][CHECKS];
+  bit rule_admit[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      margin[lane][CHECK_XQ_ROOM] = SX_XQ_DEPTH - 1 - (count[lane] + SX_XQ_PUSH_MAX +
+                                                        bank_rank[lane]);
+      margin[lane][CHECK_XQ_SLACK] = int'(left_seen_q) -
+          (count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] + XQ_APPLY);
+      margin[lane][CHECK_FQ_ROOM] = SX_FQ_DEPTH - 1 - (level[lane] + SX_FQ_PUSH_MAX +
+                                                        queue_rank[lane]);
+      margin[lane][CHECK_FQ_SLACK] = int'(left_seen_q) -
+          (FQ_LAND + 1 + SX_FLIP_CYCLES * (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]));
+      rule_admit[lane] = bank_rank[lane] < SX_XQ_PUSH_MAX && queue_rank[lane] < SX_FQ_PUSH_MAX;
+      for (int check = 0; check < CHECKS; check++) begin
+        if (margin[lane][check] < 0) rule_admit[lane] = 1'b0;
+      end
+    end
+  end
+
+  // Offers at the boundary of one check, every other check passing. Benches
+  // read these tallies to show that a directed case reached the boundary.
+  int     edge_admitted[CHECKS];
+  int     edge_refused [CHECKS];
+  int     least_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int check = 0; check < CHECKS; check++) begin
+        edge_admitted[check] <= 0;
+        edge_refused[check]  <= 0;
+      end
+      least_left <= 1 << 30;
+    end else begin
+      for (int check = 0; check < CHECKS; check++) begin
+        int admitted;
+        int refused_here;
+        admitted     = 0;
+        refused_here = 0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          bit others;
+          others = bank_rank[lane] < SX_XQ_PUSH_MAX && queue_rank[lane] < SX_FQ_PUSH_MAX;
+          for (int other = 0; other < CHECKS; other++) begin
+            if (other != check && margin[lane][other] < 0) others = 1'b0;
+          end
+          if (valid_seen_q[lane] && others) begin
+            if (margin[lane][check] >= 0 &&
+                margin[lane][check] < (check == CHECK_FQ_SLACK ? SX_FLIP_CYCLES : 1))
+              admitted++;
+            if (margin[lane][check] == -1) refused_here++;
+          end
+        end
+        edge_admitted[check] <= edge_admitted[check] + admitted;
+        edge_refused[check]  <= edge_refused[check] + refused_here;
+      end
+      if (valid_seen_q != '0 && int'(left_seen_q) < least_left) least_left <= int'(left_seen_q);
+    end
+  end
+
+  // ===========================================================================
   // Per-lane properties
   // ===========================================================================
 
@@ -163,6 +236,21 @@ module sx_itr_adm_chk #(
                      FQ_LAND + SX_FLIP_CYCLES *
                      (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]) < int'(left_seen_q))
     else $error("a_adm_deadline: lane %0d admitted with %0d cycles left", lane, left_seen_q);
+
+    a_adm_exact :
+    assert property (valid_seen_q[lane] |-> adm_out_valid[lane] == rule_admit[lane])
+    else
+      $error(
+          "a_adm_exact: lane %0d %s, rule %s, count %0d level %0d ranks %0d %0d left %0d",
+          lane,
+          adm_out_valid[lane] ? "admitted" : "refused",
+          rule_admit[lane] ? "admits" : "refuses",
+          count[lane],
+          level[lane],
+          bank_rank[lane],
+          queue_rank[lane],
+          left_seen_q
+      );
 
   end
 

@@ -31,6 +31,9 @@ module sx_syn_rmw_chk (
   // A segment writes its rows up to three edges after it is sampled, so a
   // set stays unknown for one edge more than that
   localparam int HORNER_HOLD = 4;
+  // A cross update or write-back reaches the register file two edges after
+  // its request, so a set is seeded only when its ports were idle this long
+  localparam int SEED_QUIET  = 8;
   // verilog_format: on
 
   typedef struct packed {
@@ -47,18 +50,41 @@ module sx_syn_rmw_chk (
   default disable iff (!rst_n);
 
   // ===========================================================================
+  // Accumulation result
+  // ===========================================================================
+
+  // Horner writes are not visible at the ports, so the result is taken from
+  // the register file models by hierarchical name. Bits 32 to 45 of the
+  // macro word are padding.
+  logic [SYN_W-1:0] image[SETS][LANES][WORDS];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_image
+    for (genvar addr = 0; addr < WORDS; addr++) begin : g_addr
+      assign image[0][lane][addr] = g_lane[lane].u_lane.g_set[0].u_ram.g_tiles.g_row[0].g_col[0]
+          .g_32x46.u_macro.mem_array[addr][SYN_W-1:0];
+      assign image[1][lane][addr] = g_lane[lane].u_lane.g_set[1].u_ram.g_tiles.g_row[0].g_col[0]
+          .g_32x46.u_macro.mem_array[addr][SYN_W-1:0];
+    end
+  end
+
+  // ===========================================================================
   // Shadow words
   // ===========================================================================
 
-  // Each word is known from a write-back or from its first read. Until then
-  // it holds the deltas added since the last Horner write, and the first
-  // read fixes its base. A Horner write is not visible at the ports, so
-  // every segment starts a new epoch of its set, in which no word is known.
+  // Every segment starts a new epoch of its set, in which no word is known.
+  // When the Horner writes of a set have landed, the new epoch is seeded
+  // with every word of the register files, so cross updates that arrive
+  // before the first read are checked as well. A word that was not seeded
+  // is known from a write-back or from its first read, and until then it
+  // holds the deltas added since the last Horner write.
   logic     [SYN_W-1:0] shadow_word [         SETS] [LANES] [WORDS];
   logic                 shadow_known[         SETS] [LANES] [WORDS];
   logic     [     31:0] shadow_epoch[         SETS] [LANES] [WORDS];
   logic     [     31:0] epoch       [         SETS];
   int                   horner_left [         SETS];
+  int                   port_quiet  [         SETS];
+  int                   seeded;
+  int                   unseeded;
   capture_t             stage       [SX_SYN_RD_LAT] [LANES];
 
   function automatic capture_t lookup(input logic set, input int lane, input logic [ROW_W-1:0] row);
@@ -81,9 +107,12 @@ module sx_syn_rmw_chk (
     capture_t entry;
     capture_t current;
     if (!rst_n) begin
+      seeded   = 0;
+      unseeded = 0;
       for (int set = 0; set < SETS; set++) begin
         epoch[set]       = 0;
         horner_left[set] = 0;
+        port_quiet[set]  = 0;
         for (int lane = 0; lane < LANES; lane++) begin
           for (int addr = 0; addr < WORDS; addr++) shadow_epoch[set][lane][addr] = '1;
         end
@@ -133,23 +162,39 @@ module sx_syn_rmw_chk (
 
       // Horner accumulation starts a new epoch after this edge
       for (int set = 0; set < SETS; set++) begin
+        if ((syn_wb_req | syn_xu_req) != '0 && syn_set == set) port_quiet[set] = 0;
+        else if (port_quiet[set] < SEED_QUIET) port_quiet[set]++;
         if (ilv_seg_valid && ilv_seg_set == set) begin
           horner_left[set] = HORNER_HOLD;
           epoch[set]++;
         end else if (horner_left[set] != 0) begin
           horner_left[set]--;
           epoch[set]++;
+          if (horner_left[set] == 0 && port_quiet[set] < SEED_QUIET) unseeded++;
+          if (horner_left[set] == 0 && port_quiet[set] >= SEED_QUIET) begin
+            seeded++;
+            for (int lane = 0; lane < LANES; lane++) begin
+              for (int addr = 0; addr < WORDS; addr++) begin
+                shadow_word[set][lane][addr]  = image[set][lane][addr];
+                shadow_known[set][lane][addr] = 1'b1;
+                shadow_epoch[set][lane][addr] = epoch[set];
+              end
+            end
+          end
         end
       end
     end
   end
   /* verilator lint_on BLKSEQ */
 
+  final $display("sx_syn_rmw_chk: %0d set epochs seeded, %0d not seeded since the last reset",
+                 seeded, unseeded);
+
   // ===========================================================================
   // Properties
   // ===========================================================================
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_read
     capture_t expect_read;
 
     assign expect_read = stage[SX_SYN_RD_LAT-1][lane];

@@ -175,6 +175,7 @@ module sx_rxc_tb;
       "gaps":    return 64'h0000_5358_2008;
       "linestop": return 64'h0000_5358_2009;
       "stoplim": return 64'h0000_5358_200A;
+      "limit":   return 64'h0000_5358_200B;
       default:   return 64'h0000_5358_20FF;
     endcase
   endfunction
@@ -192,7 +193,7 @@ module sx_rxc_tb;
     expect_stop_flushed = -1;
 
     case (test_name)
-      "burst", "bank", "miscorr": ber = 0.0;
+      "burst", "bank", "miscorr", "limit": ber = 0.0;
       "flush": begin
         pattern_name = "full";
         flush_plan[2] = 1'b1;
@@ -211,7 +212,7 @@ module sx_rxc_tb;
       end
       default: ;
     endcase
-    overload     = test_name == "burst" || test_name == "ones";
+    overload     = test_name == "burst" || test_name == "ones" || test_name == "limit";
     // A pause after the first word of every superframe stretches it towards
     // SF_MAX while the previous superframe iterates
     sf_hold = 0;
@@ -313,6 +314,40 @@ module sx_rxc_tb;
     plan_slope_set(3, 160, 80, 128);
     plan_slope_set(3, 230, 90, 256);
     plan_slope_set(3, 311, 384, 16);
+  endfunction
+
+  // Three errors in each row of the last three read steps of both row blocks
+  // of the first half-iteration. Block 0 rows all flip into one queue and
+  // block 1 rows all cross into one slope bank, so both reach their room
+  // limit on the last offers of the half. No slope row takes more than
+  // three errors, so a refused correction is made again in the slope half.
+  function automatic void plan_limit(int queue, int bank);
+    int used[SX_ROWS];
+    int row;
+    int picked;
+    int slope_row;
+    int word;
+    int bit_index;
+    for (int block = 0; block < 2; block++) begin
+      for (int index = 0; index < 3 * DEC_ENGINES; index++) begin
+        row    = (block + 1) * SX_ROWS / 2 - 3 * DEC_ENGINES + index;
+        picked = 0;
+        for (int col = SX_CODE_LEN - 1; col >= 2 * SX_GROUP_COLS && picked < 3; col--) begin
+          slope_row = SX_SBLK_ROWS * ((((row / SX_SBLK_ROWS) - (col / 64)) % SX_SBLKS + SX_SBLKS) %
+                                      SX_SBLKS) + ((row - col - 1) % SX_SBLK_ROWS + SX_SBLK_ROWS) %
+                                      SX_SBLK_ROWS;
+          array_to_word(row, col, word, bit_index);
+          if (used[slope_row] == 3) continue;
+          if (block == 0 && 2 * (word / 128) + word % 2 != queue) continue;
+          if (block == 1 && (slope_row % SX_BANKS != bank || 2 * (word / 128) + word % 2 == queue))
+            continue;
+          used[slope_row]++;
+          plan_flip(2, row, col);
+          picked++;
+        end
+        if (picked != 3) $fatal(1, "plan_limit: row %0d has %0d columns", row, picked);
+      end
+    end
   endfunction
 
   // Every row gets three errors whose slope rows share one bank, twice
@@ -704,6 +739,12 @@ module sx_rxc_tb;
                   $sformatf("%0d refused", count[CNT_DROPPED]));
       $display("words differing from the model in superframes with refusals: %0d", excused_words);
       foreach (sf_dropped[sf]) $display("superframe %0d: %0d refused", sf, sf_dropped[sf]);
+    end else if (test_name == "limit") begin
+      tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
+                  $sformatf("%0d of %0d", planned_bits, plan_bits()));
+      tally.check("refusals counted", count[CNT_DROPPED] != 0,
+                  $sformatf("%0d refused", count[CNT_DROPPED]));
+      limit_checks();
     end else if (test_name != "ones") begin
       tally.check("no refused correction", count[CNT_DROPPED] == 0,
                   $sformatf("%0d refused", count[CNT_DROPPED]));
@@ -735,7 +776,7 @@ module sx_rxc_tb;
     if (test_name == "ones")
       tally.check("clean traffic after ones columns", after_ones == 0,
                   $sformatf("%0d residual bits", after_ones));
-    if (test_name == "ber" || test_name == "gaps" || test_name == "flush")
+    if (test_name == "ber" || test_name == "gaps" || test_name == "flush" || test_name == "limit")
       tally.check("zero residual errors", residual == 0, $sformatf("%0d bits", residual));
     $display("decoded superframes %0d, at BER %g %0d, channel bit errors %0d, residual bits %0d",
              expect_decoded, ber, noisy, channel_bits, residual);
@@ -748,6 +789,24 @@ module sx_rxc_tb;
     tally.check("words compared", compared > 0, "");
     $display("compared %0d words, %0d undecided tail words, %0d excused", compared, tail_words,
              excused_words);
+  endtask
+
+  // Offers at the room limits of admission, as the bound checker counted them
+  task automatic limit_checks();
+    int admitted[4];
+    int refused[4];
+    for (int check = 0; check < 4; check++) begin
+      admitted[check] = u_dut.u_itr.u_adm.u_sx_itr_adm_chk.edge_admitted[check];
+      refused[check]  = u_dut.u_itr.u_adm.u_sx_itr_adm_chk.edge_refused[check];
+    end
+    tally.check("FIFO room limit reached on both sides", admitted[0] > 0 && refused[0] > 0,
+                $sformatf("%0d admitted, %0d refused", admitted[0], refused[0]));
+    tally.check("flip queue room limit reached on both sides", admitted[2] > 0 && refused[2] > 0,
+                $sformatf("%0d admitted, %0d refused", admitted[2], refused[2]));
+    $display("offers at the limits (admitted, refused): FIFO room %0d %0d, cross-update slack %0d %0d, flip queue room %0d %0d, flip slack %0d %0d",
+             admitted[0], refused[0], admitted[1], refused[1], admitted[2], refused[2],
+             admitted[3], refused[3]);
+    $display("least time left at an offer: %0d", u_dut.u_itr.u_adm.u_sx_itr_adm_chk.least_left);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -767,6 +826,7 @@ module sx_rxc_tb;
     case (test_name)
       "bank":    plan_bank();
       "burst":   plan_burst();
+      "limit":   plan_limit(10, 5);
       "miscorr": plan_miscorr();
       default:   ;
     endcase

@@ -150,7 +150,7 @@ tb-top-bercurve: $(TB_TOP)
 # -----------------------------------------------------------------------------
 # sx_rxc tests
 # -----------------------------------------------------------------------------
-TB_RXC_TESTS := ber burst bank miscorr flush ones reset
+TB_RXC_TESTS := ber burst bank miscorr flush ones reset limit
 
 .PHONY: $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,$(TB_GAPS))
 

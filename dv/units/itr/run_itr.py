@@ -75,6 +75,22 @@ def build_map(build_root, rows=512, jobs=8):
     return os.path.join(out, "obj", "sim")
 
 
+def build_adm(build_root, jobs=8):
+    out = os.path.join(build_root, "adm")
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-O1", "-Wno-fatal", "-Wno-lint",
+           "-Wno-style", "-j", str(jobs), "-CFLAGS", "-O0", f"-I{ROOT}/rtl/include",
+           f"-I{ROOT}/rtl/tables", "--top-module", "tb_sx_itr_adm", "--Mdir",
+           os.path.join(out, "obj"), "-o", "sim", os.path.join(ROOT, "rtl", "sx_itr_adm.v"),
+           os.path.join(ROOT, "dv", "checkers", "sx_itr_adm_chk.sv"),
+           os.path.join(HERE, "tb_sx_itr_adm.sv")]
+    os.makedirs(os.path.join(out, "obj"), exist_ok=True)
+    res = subprocess.run(cmd, capture_output=True, text=True)
+    if res.returncode != 0:
+        sys.stderr.write(res.stdout[-4000:] + res.stderr[-4000:])
+        return None
+    return os.path.join(out, "obj", "sim")
+
+
 # -----------------------------------------------------------------------------
 # Scenarios
 # -----------------------------------------------------------------------------
@@ -138,10 +154,36 @@ def burst_errors(rows):
     return errors
 
 
+def limit_errors(engines, queue=10, bank=5):
+    """Three errors in each row of the last three read steps of both blocks.
+    Block 0 rows flip into one queue, block 1 rows cross into one slope bank,
+    and no slope row takes more than three errors, so every refused
+    correction can be made again in the slope half."""
+    errors = set()
+    slope_rows = collections.Counter()
+    for block, rows in ((0, range(256 - 3 * engines, 256)), (1, range(512 - 3 * engines, 512))):
+        for i in rows:
+            picked = 0
+            for j in range(1019, 63, -1):
+                r = ref.slope_row(i, j)
+                if slope_rows[r] == 3:
+                    continue
+                q = ref.flip_queue(ref.data_address(i, j)[0])
+                if (block == 0 and q != queue) or (block == 1 and (r % 16 != bank or q == queue)):
+                    continue
+                errors.add((i, j))
+                slope_rows[r] += 1
+                picked += 1
+                if picked == 3:
+                    break
+            assert picked == 3
+    return errors
+
+
 def scenario(name, iterations, engines, rows):
     rng = np.random.default_rng({"ber": 11, "flush": 12, "bank": 13, "burst": 14,
                                  "late": 15, "wide": 16, "heavy": 17, "linestop": 18,
-                                 "small": 19}[name])
+                                 "small": 19, "limit": 20}[name])
     sfs = []
     if name in ("ber", "wide"):
         count = 4 if name == "ber" else 2
@@ -165,6 +207,11 @@ def scenario(name, iterations, engines, rows):
         sfs.append(Superframe(errors, 0, 0, FIRST_START))
     elif name == "burst":
         sfs.append(Superframe(burst_errors(range(0, 256)), 0, 0, FIRST_START, load="burst"))
+        sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 16, FIRST_START + SF_PITCH))
+    elif name == "limit":
+        # The last offers of the first half-iteration fill one flip queue and
+        # one bank FIFO past their limits, then a clean superframe follows
+        sfs.append(Superframe(limit_errors(engines), 0, 0, FIRST_START, load="limit"))
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 16, FIRST_START + SF_PITCH))
     elif name == "heavy":
         # Leaves uncorrectable rows for the final scan
@@ -260,6 +307,15 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
         pushed, landed = int(stat[0][0]), int(stat[0][1])
         tally.check(f"{tag} every flip landed once", pushed == landed, f"{pushed} {landed}")
 
+    limit = [int(v) for v in out.get("LIMIT", [["-1"] * 9])[0]]
+    print(f"  {tag}: least time left at an offer {limit[0]}, offers at the limits "
+          f"(admitted, refused): FIFO room {limit[1:3]}, cross-update slack {limit[3:5]}, "
+          f"flip queue room {limit[5:7]}, flip slack {limit[7:9]}")
+    if name == "limit":
+        tally.check(f"{tag} FIFO room limit reached on both sides", limit[1] > 0 and limit[2] > 0,
+                    f"{limit[1:3]}")
+        tally.check(f"{tag} flip queue room limit reached on both sides",
+                    limit[5] > 0 and limit[6] > 0, f"{limit[5:7]}")
     flips = collections.defaultdict(collections.Counter)
     for k, w, b, c in out.get("FLIP", []):
         flips[int(k)][(int(w), int(b), int(c))] += 1
@@ -306,8 +362,8 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
         tally.check(f"{label} skipped steps", skips[k] == expect_skips,
                     f"{skips[k]} expected {expect_skips}")
         # A reduced layout has 2 * rows / 32 flip queues, so heavy load refuses
-        if sf.load == "burst" or (sf.load in ("heavy", "reduced") and drops[k]):
-            if sf.load == "burst":
+        if sf.load in ("burst", "limit") or (sf.load in ("heavy", "reduced") and drops[k]):
+            if sf.load in ("burst", "limit"):
                 tally.check(f"{label} refusals counted", drops[k] > 0, f"{drops[k]}")
             print(f"  {label}: {sum(flips[k].values())} flips, {drops[k]} refused, "
                   f"scan {scans.get(k)}")
@@ -331,8 +387,8 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
 # -----------------------------------------------------------------------------
 
 SCENARIOS = {
-    (4, 4, 512): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop"],
-    (6, 8, 512): ["wide", "bank", "burst"],
+    (4, 4, 512): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop", "limit"],
+    (6, 8, 512): ["wide", "bank", "burst", "limit"],
     (3, 3, 512): ["wide"],
     (4, 4, 64): ["small"],
     (2, 8, 32): ["small"],
@@ -386,6 +442,7 @@ def main():
     pairs = [p for p in SCENARIOS if args.pairs == "all" or key(p) in args.pairs.split(";")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + len(MAP_ROWS)) as pool:
         map_jobs = {rows: pool.submit(build_map, args.build, rows, args.jobs) for rows in MAP_ROWS}
+        adm_job = pool.submit(build_adm, args.build, args.jobs)
         jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build, args.jobs, args.build_only)
                 for p in pairs]
         for rows, map_job in map_jobs.items():
@@ -396,6 +453,16 @@ def main():
                 tally.check(f"map exhaustive {rows} rows",
                             res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
                             res.stdout[-2000:])
+        # Admission on the last admitting and first refusing value of every check
+        adm_sim = adm_job.result()
+        tally.check("build admission limits", adm_sim is not None)
+        if adm_sim is not None and not args.build_only:
+            res = subprocess.run([adm_sim, *os.environ.get("ITR_SIM_ARGS", "").split()],
+                                 capture_output=True, text=True, timeout=120)
+            with open(os.path.join(args.build, "adm", "sim.log"), "w") as log:
+                log.write(res.stdout + res.stderr)
+            tally.check("admission limits", res.returncode == 0 and " 0 failed" in res.stdout,
+                        res.stdout[-2000:] + res.stderr[-2000:])
         for job in jobs:
             result = job.result()
             tally.passed += result.passed
