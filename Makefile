@@ -136,5 +136,9 @@ formal:
 formal-long:
 	bash scripts/run_formal.sh --long
 
+# One harness of either table, for example make formal-sx_itr
+formal-sx_%:
+	bash scripts/run_formal.sh --only sx_$*
+
 coverage:
 	bash scripts/run_coverage.sh

@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long]
+# usage: scripts/run_formal.sh [--long | --only <harness>]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -24,6 +24,7 @@ proofs=(
   "sx_dat_dly g4_trim2"
   "sx_dat_dly g4_trim3_words3"
   "sx_dat_dly cover"
+  "sx_itr prove"
 )
 
 # Shipped sizes that are too slow for the main table
@@ -34,9 +35,20 @@ long=(
 
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
+  --only)
+    selected=()
+    for entry in "${proofs[@]}" "${long[@]}"; do
+      [[ "${entry%% *}" == "${2:-}" ]] && selected+=("${entry}")
+    done
+    if [[ ${#selected[@]} -eq 0 ]]; then
+      echo "run_formal: no proof named ${2:-}" >&2
+      exit 1
+    fi
+    proofs=("${selected[@]}")
+    ;;
   "") ;;
   *)
-    echo "usage: $0 [--long]" >&2
+    echo "usage: $0 [--long | --only <harness>]" >&2
     exit 1
     ;;
 esac

@@ -1,0 +1,509 @@
+// =============================================================================
+// sx_itr_fv.sv : tracked correction through sx_itr at reduced rows
+// =============================================================================
+
+module sx_itr_fv #(
+    parameter ITERATIONS  = 2,
+    parameter DEC_ENGINES = 2,
+    parameter ROWS        = 32
+) (
+    input logic             clk,
+    input logic             aln_rx_valid,
+    input logic             aln_rx_sfs,
+    input logic             ilv_sf_start,
+    input logic             ilv_sf_set,
+    input logic [      5:0] dat_sf_base,
+    input logic             aln_rx_sf_end,
+    input logic             aln_rx_sf_ok,
+    input logic             csr_rx_bypass,
+    input logic             syn_done,
+    input logic             syn_done_set,
+    input logic [32*32-1:0] syn_rd_data,
+    input logic [ 32*4-1:0] dat_fq_level,
+    input logic [      8:0] track_row,
+    input logic [     31:0] track_delta
+);
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  // verilog_format: off
+  localparam NF          = 3 * DEC_ENGINES;
+  localparam XQ_W        = SX_ROW_W + SX_SYN_W;
+  localparam PAY_W       = SX_SF_WORD_W + 8 + 1 + XQ_W;
+  localparam READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
+  localparam READ_STEPS  = 2 * ((ROWS / 2 + DEC_ENGINES - 1) / DEC_ENGINES);
+  localparam HALF        = READ_CYCLES + SX_HALF_DRAIN;
+  localparam HALF_LAST   = HALF - 1;
+  localparam ST_HALF     = 2'd2;
+  // Cycles from a read step to each valid stage of the correction pipeline
+  localparam OFFER       = 19;
+  localparam DEPTH       = SX_XQ_DEPTH;
+  localparam PUSH_MAX    = SX_XQ_PUSH_MAX;
+  localparam XQ_APPLY    = 6;
+  localparam FQ_APPLY    = SX_FLIP_LAT + 2;
+  // Least time left at an offer for which no slack check can refuse
+  localparam SLACK_FREE  = FQ_APPLY + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);
+  localparam TR_IDLE     = 2'd0;
+  localparam TR_QUEUED   = 2'd1;
+  localparam TR_DONE     = 2'd2;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Reset and design
+  // ===========================================================================
+
+  logic rst_n;
+
+  initial rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
+
+  wire              itr_set;
+  wire [      31:0] itr_rd_req;
+  wire [  32*9-1:0] itr_rd_row;
+  wire [      31:0] itr_wb_req;
+  wire [  32*9-1:0] itr_wb_row;
+  wire [ 32*32-1:0] itr_wb_data;
+  wire [      31:0] itr_xu_req;
+  wire [  32*9-1:0] itr_xu_row;
+  wire [ 32*32-1:0] itr_xu_delta;
+  wire [    NF-1:0] itr_flip_valid;
+  wire [       5:0] itr_flip_base;
+  wire [ NF*11-1:0] itr_flip_word;
+  wire [  NF*8-1:0] itr_flip_bit;
+  wire [    NF-1:0] itr_flip_code;
+  wire [       4:0] itr_drop_cnt;
+  wire              itr_skip;
+  wire              itr_scan_valid;
+  wire [       9:0] itr_uncorr_h;
+  wire [       9:0] itr_uncorr_s;
+  wire              itr_decoded;
+  wire              itr_flushed;
+
+  sx_itr #(
+      .ITERATIONS (ITERATIONS),
+      .DEC_ENGINES(DEC_ENGINES),
+      .ROWS       (ROWS)
+  ) u_itr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .aln_rx_valid  (aln_rx_valid),
+      .aln_rx_sfs    (aln_rx_sfs),
+      .ilv_sf_start  (ilv_sf_start),
+      .ilv_sf_set    (ilv_sf_set),
+      .dat_sf_base   (dat_sf_base),
+      .aln_rx_sf_end (aln_rx_sf_end),
+      .aln_rx_sf_ok  (aln_rx_sf_ok),
+      .csr_rx_bypass (csr_rx_bypass),
+      .syn_done      (syn_done),
+      .syn_done_set  (syn_done_set),
+      .itr_set       (itr_set),
+      .itr_rd_req    (itr_rd_req),
+      .itr_rd_row    (itr_rd_row),
+      .syn_rd_data   (syn_rd_data),
+      .itr_wb_req    (itr_wb_req),
+      .itr_wb_row    (itr_wb_row),
+      .itr_wb_data   (itr_wb_data),
+      .itr_xu_req    (itr_xu_req),
+      .itr_xu_row    (itr_xu_row),
+      .itr_xu_delta  (itr_xu_delta),
+      .itr_flip_valid(itr_flip_valid),
+      .itr_flip_base (itr_flip_base),
+      .itr_flip_word (itr_flip_word),
+      .itr_flip_bit  (itr_flip_bit),
+      .itr_flip_code (itr_flip_code),
+      .dat_fq_level  (dat_fq_level),
+      .itr_drop_cnt  (itr_drop_cnt),
+      .itr_skip      (itr_skip),
+      .itr_scan_valid(itr_scan_valid),
+      .itr_uncorr_h  (itr_uncorr_h),
+      .itr_uncorr_s  (itr_uncorr_s),
+      .itr_decoded   (itr_decoded),
+      .itr_flushed   (itr_flushed)
+  );
+
+  // ===========================================================================
+  // Legal inputs
+  // ===========================================================================
+
+  // Flip queue levels lie in their range. The schedule inputs are free.
+  always @* begin : p_legal
+    integer queue;
+
+    for (queue = 0; queue < 32; queue = queue + 1) begin
+      assume (dat_fq_level[4*queue+:4] <= SX_FQ_DEPTH);
+    end
+  end
+
+  // ===========================================================================
+  // Offers at the admission output
+  // ===========================================================================
+
+  wire [      NF-1:0] adm_valid;
+  wire [      NF-1:0] adm_refused;
+  wire [    NF*4-1:0] adm_bank;
+  wire [    NF*5-1:0] adm_rank;
+  wire [NF*PAY_W-1:0] adm_pay;
+  wire [    16*5-1:0] xq_count;
+  wire [       1:0] sched_state;
+  wire [       8:0] sched_step;
+  wire [       8:0] sched_left;
+  wire              sched_code;
+
+  assign adm_valid   = u_itr.adm_valid;
+  assign adm_refused = u_itr.u_adm.refuse_ad;
+  assign adm_bank    = u_itr.adm_bank;
+  assign adm_rank    = u_itr.adm_rank;
+  assign adm_pay     = u_itr.adm_pay;
+  assign xq_count    = u_itr.xq_count;
+  assign sched_state = u_itr.u_sched.state_q;
+  assign sched_step  = u_itr.u_sched.step_q;
+  assign sched_left  = u_itr.u_sched.left_q;
+  assign sched_code  = u_itr.u_sched.half_q[0];
+
+  // Occupancy and time left that the admission stage saw
+  logic [16*5-1:0] count_prev_q;
+  logic [     8:0] left_prev_q;
+
+  always @(posedge clk) begin
+    count_prev_q <= rst_n ? xq_count : {16 * 5{1'b0}};
+    left_prev_q  <= sched_left;
+  end
+
+  // ===========================================================================
+  // Tracked correction
+  // ===========================================================================
+
+  // The tracked correction is the one offer whose cross row and delta are
+  // the symbolic track_row and track_delta, held from reset. No other offer
+  // carries that pair, so every cross update with it is the tracked one.
+  logic [      8:0] track_row_q;
+  logic [     31:0] track_delta_q;
+  logic [   NF-1:0] offer_hit;
+  logic             offer_any;
+  logic             offer_admit;
+  logic             offer_code;
+  logic [      4:0] offer_rank;
+  logic [1:0]       track_state_q;
+  logic             track_admitted_q;
+  logic             track_code_q;
+  logic [      4:0] track_ahead_q;
+  logic             track_due_q;
+  logic [      3:0] track_bank;
+  logic             track_pop;
+
+  always @(posedge clk) begin
+    track_row_q   <= track_row;
+    track_delta_q <= track_delta;
+  end
+
+  assign track_bank = track_row[3:0];
+  assign track_pop  = xq_count[5*track_bank+:5] != 5'd0;
+
+  always @* begin : p_offer
+    integer lane;
+
+    offer_hit   = {NF{1'b0}};
+    offer_admit = 1'b0;
+    offer_code  = 1'b0;
+    offer_rank  = 5'd0;
+    for (lane = 0; lane < NF; lane = lane + 1) begin
+      if ((adm_valid[lane] || adm_refused[lane]) &&
+          adm_pay[PAY_W*lane+:XQ_W] == {track_row, track_delta}) begin
+        offer_hit[lane] = 1'b1;
+        offer_admit     = adm_valid[lane];
+        offer_code      = adm_pay[PAY_W*lane+XQ_W];
+        offer_rank      = adm_rank[5*lane+:5];
+      end
+    end
+    offer_any = offer_hit != {NF{1'b0}};
+  end
+
+  always @* begin
+    if (rst_n) begin
+      assume (track_row == track_row_q);
+      assume (track_delta == track_delta_q);
+    end
+    assume ((offer_hit & (offer_hit - 1'b1)) == {NF{1'b0}});
+    if (track_state_q != TR_IDLE) begin
+      assume (!offer_any);
+    end
+  end
+
+  // Places ahead of the tracked entry, holes included, count down with pops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track_state_q    <= TR_IDLE;
+      track_admitted_q <= 1'b0;
+      track_code_q     <= 1'b0;
+      track_ahead_q    <= 5'd0;
+      track_due_q      <= 1'b0;
+    end else begin
+      track_due_q <= track_pop && track_state_q == TR_QUEUED && track_ahead_q == 5'd0;
+      if (offer_any) begin
+        track_state_q    <= offer_admit ? TR_QUEUED : TR_DONE;
+        track_admitted_q <= offer_admit;
+        track_code_q     <= offer_code;
+        track_ahead_q    <= xq_count[5*track_bank+:5] - {4'd0, track_pop} + offer_rank;
+      end else if (track_state_q == TR_QUEUED && track_pop) begin
+        if (track_ahead_q == 5'd0) begin
+          track_state_q <= TR_DONE;
+        end else begin
+          track_ahead_q <= track_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  // Lane of the syndrome store that takes the tracked cross update
+  logic [4:0] track_lane;
+  logic       track_update;
+  logic       any_update;
+
+  assign track_lane = {!track_code_q, track_bank};
+
+  always @* begin : p_updates
+    integer lane;
+
+    any_update = 1'b0;
+    for (lane = 0; lane < 32; lane = lane + 1) begin
+      if (itr_xu_req[lane] && itr_xu_row[9*lane+:9] == track_row &&
+          itr_xu_delta[32*lane+:32] == track_delta) begin
+        any_update = 1'b1;
+      end
+    end
+  end
+
+  assign track_update = itr_xu_req[track_lane] && itr_xu_row[9*track_lane+:9] == track_row &&
+      itr_xu_delta[32*track_lane+:32] == track_delta;
+
+  always @* begin : p_properties
+    integer lane;
+
+    if (rst_n) begin
+      // An admitted correction reaches the crossing code exactly once, a
+      // refused one never
+      a_update_on_turn : assert (track_due_q == track_update);
+      a_update_once : assert (!any_update || track_update);
+      a_refused_silent : assert (!(track_state_q == TR_DONE && !track_admitted_q) || !any_update);
+
+      // The update is readable before the half-iteration ends: the read-back
+      // contract of sx_syn is three edges
+      a_update_in_half :
+      assert (!track_update ||
+              (sched_state == ST_HALF && sched_code == track_code_q && sched_left >= 3));
+
+      // Exactly the admitted lanes leave as flips
+      for (lane = 0; lane < NF; lane = lane + 1) begin
+        assert (itr_flip_valid[lane] == adm_valid[lane]);
+      end
+
+      // No slack check can refuse an offer
+      a_slack_free : assert (u_itr.u_adm.valid_rk == {NF{1'b0}} || sched_left >= SLACK_FREE);
+    end
+  end
+
+  // ===========================================================================
+  // Induction invariants
+  // ===========================================================================
+
+  // Step counter and time left agree in a half-iteration
+  always @* begin
+    if (rst_n && sched_state == ST_HALF) begin
+      a_left_step : assert (sched_left == HALF - sched_step && sched_step <= HALF_LAST);
+    end
+    if (rst_n && sched_state == ST_HALF && sched_step != 0) begin
+      a_update_code : assert (u_itr.xu_code_q == !sched_code);
+      a_left_prev : assert (left_prev_q == sched_left + 1);
+    end
+  end
+
+  // Every valid stage of the correction pipeline holds a row read in this
+  // half-iteration, at its fixed distance from the read step
+  function automatic logic in_window(input integer distance);
+    in_window = sched_state == ST_HALF && sched_step >= distance &&
+        sched_step <= READ_STEPS - 1 + distance;
+  endfunction
+
+  genvar stage;
+  genvar engine;
+  genvar slot;
+
+  generate
+    for (stage = 0; stage <= SX_SYN_RD_LAT; stage = stage + 1) begin : g_meta
+      always @* begin
+        if (rst_n) begin
+          a_meta_window : assert (!u_itr.meta_half_r[stage] || in_window(stage + 1));
+        end
+      end
+    end
+    for (engine = 0; engine < DEC_ENGINES; engine = engine + 1) begin : g_engine
+      always @* begin
+        if (rst_n) begin
+          a_input_window :
+          assert (!u_itr.bdc_in_valid_b[engine] || in_window(SX_SYN_RD_LAT + 2));
+        end
+      end
+      for (stage = 0; stage < SX_BDC_LAT; stage = stage + 1) begin : g_bdc
+        always @* begin
+          if (rst_n) begin
+            a_engine_window :
+            assert (!u_itr.g_engine[engine].u_bdc.valid_q[stage] ||
+                    in_window(SX_SYN_RD_LAT + 3 + stage));
+          end
+        end
+      end
+      for (slot = 0; slot < 3; slot = slot + 1) begin : g_slot
+        always @* begin
+          if (rst_n) begin
+            a_map1_window :
+            assert (!u_itr.g_engine[engine].g_slot[slot].u_map.valid_m1 || in_window(OFFER - 2));
+            a_map2_window :
+            assert (!u_itr.g_engine[engine].g_slot[slot].u_map.valid_m2 || in_window(OFFER - 1));
+            a_rank_window : assert (!u_itr.u_adm.valid_rk[3*engine+slot] || in_window(OFFER));
+            a_offer_window :
+            assert (!(adm_valid[3*engine+slot] || adm_refused[3*engine+slot]) ||
+                    in_window(OFFER + 1));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // The rank stage holds the ranks of its requests, and every admitted lane
+  // passed the rule against the occupancy and time left of the cycle before
+  always @* begin : p_admission
+    integer lane;
+    integer other;
+    integer rank;
+
+    if (rst_n) begin
+      for (lane = 0; lane < NF; lane = lane + 1) begin
+        rank = 0;
+        for (other = 0; other < lane; other = other + 1) begin
+          if (u_itr.u_adm.valid_rk[other] &&
+              u_itr.u_adm.bank_rk[4*other+:4] == u_itr.u_adm.bank_rk[4*lane+:4]) begin
+            rank = rank + 1;
+          end
+        end
+        if (u_itr.u_adm.valid_rk[lane]) begin
+          assert (u_itr.u_adm.bank_rank_rk[5*lane+:5] == rank);
+        end
+        assert (u_itr.u_adm.bank_rk[4*lane+:4] == u_itr.u_adm.pay_rk[PAY_W*lane+SX_SYN_W+:4]);
+        if (adm_valid[lane]) begin
+          assert (adm_rank[5*lane+:5] < PUSH_MAX &&
+                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + PUSH_MAX + adm_rank[5*lane+:5] < DEPTH &&
+                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + PUSH_MAX + adm_rank[5*lane+:5] +
+                  XQ_APPLY <= left_prev_q);
+          assert (adm_bank[4*lane+:4] == adm_pay[PAY_W*lane+SX_SYN_W+:4]);
+          for (other = 0; other < lane; other = other + 1) begin
+            if (adm_valid[other] && adm_bank[4*other+:4] == adm_bank[4*lane+:4]) begin
+              assert (adm_rank[5*other+:5] < adm_rank[5*lane+:5]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Each bank FIFO keeps its pointers, count and reserve, and holds the
+  // tracked pair only at the tracked place
+  genvar bank;
+  genvar copy;
+
+  generate
+    for (bank = 0; bank < 16; bank = bank + 1) begin : g_bank
+      // Pointers are four bits and wrap at DEPTH
+      wire [4:0] count;
+      wire [4:0] count_prev;
+      wire [3:0] rd_ptr;
+      wire [3:0] wr_ptr;
+
+      assign count      = xq_count[5*bank+:5];
+      assign count_prev = count_prev_q[5*bank+:5];
+      assign rd_ptr     = u_itr.g_xq[bank].u_xq.rd_ptr_q;
+      assign wr_ptr     = u_itr.g_xq[bank].u_xq.wr_ptr_q;
+
+      always @* begin : p_fifo
+        integer   place;
+        reg [3:0] entry;
+
+        if (rst_n) begin
+          a_ptr_count : assert (wr_ptr == rd_ptr + count[3:0]);
+          a_count_step : assert (count + (count_prev != 0) <= count_prev + PUSH_MAX);
+          a_count_reserve : assert (count <= DEPTH - 2);
+          for (place = 0; place < DEPTH; place = place + 1) begin
+            entry = rd_ptr + place[3:0];
+            if (bank == track_bank && place < count &&
+                u_itr.g_xq[bank].u_xq.entry_valid_q[entry]) begin
+              assert (u_itr.g_xq[bank].u_xq.entry_q[entry] != {track_row, track_delta} ||
+                      (track_state_q == TR_QUEUED && track_ahead_q == place));
+            end
+            if (bank == track_bank && track_state_q == TR_QUEUED && track_ahead_q == place) begin
+              assert (u_itr.g_xq[bank].u_xq.entry_valid_q[entry] &&
+                      u_itr.g_xq[bank].u_xq.entry_q[entry] == {track_row, track_delta});
+            end
+          end
+          for (place = 0; place < DEPTH; place = place + 1) begin
+            entry = rd_ptr + place[3:0];
+            if (place < count && u_itr.g_xq[bank].u_xq.entry_valid_q[entry]) begin
+              assert (u_itr.g_xq[bank].u_xq.entry_q[entry][SX_SYN_W+:4] == bank);
+            end
+          end
+          if (u_itr.g_xq[bank].u_xq.pop_valid_q) begin
+            a_pop_bank : assert (u_itr.g_xq[bank].u_xq.pop_data_q[SX_SYN_W+:4] == bank);
+          end
+          if (bank == track_bank) begin
+            a_popped_value :
+            assert (!(u_itr.g_xq[bank].u_xq.pop_valid_q &&
+                      u_itr.g_xq[bank].u_xq.pop_data_q == {track_row, track_delta}) ||
+                    track_due_q);
+          end
+        end
+      end
+
+      for (copy = 0; copy < DEPTH; copy = copy + 1) begin : g_copy
+        always @* begin
+          if (rst_n) begin
+            a_ptr_copy : assert (u_itr.g_xq[bank].u_xq.g_entry[copy].wr_ptr_copy_q ==
+                                 u_itr.g_xq[bank].u_xq.wr_ptr_q);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // The tracked entry stays in its half-iteration with time to spare
+  always @* begin
+    if (rst_n) begin
+      a_track_state : assert (track_state_q != 2'd3);
+      if (track_state_q == TR_QUEUED) begin
+        a_track_queued : assert (track_ahead_q < xq_count[5*track_bank+:5]);
+        a_track_half :
+        assert (sched_state == ST_HALF && sched_code == track_code_q &&
+                sched_left >= track_ahead_q + 5);
+      end
+      if (track_due_q) begin
+        a_track_due :
+        assert (track_state_q == TR_DONE && track_admitted_q && sched_state == ST_HALF &&
+                sched_code == track_code_q && sched_left >= 4);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  always @* begin
+    if (rst_n) begin
+      c_update_behind : cover (track_update && track_ahead_q == 5'd0 && count_prev_q != 0);
+      c_refused : cover (offer_any && !offer_admit);
+    end
+  end
+
+endmodule
