@@ -115,8 +115,17 @@ module sx_itr_chk #(
     input logic            sched_busy,
     input logic            half_end,
     input logic            itr_scan_valid,
-    input logic            itr_decoded
+    input logic            itr_decoded,
+    input logic            adm_offer,
+    input logic [     8:0] sched_left
 );
+
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  // Least time left at which neither slack check of admission can refuse:
+  // a flip at the last queue place the room check admits
+  localparam int SLACK_FREE = SX_FLIP_LAT + 2 + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);
 
   logic [16*5-1:0] admitted_bank;
 
@@ -166,6 +175,11 @@ module sx_itr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) half_end |-> xq_count == 0 &&
       itr_xu_req == 0 && adm_valid == 0)
   else $error("half-iteration boundary with corrections in flight");
+
+  // Every offer comes early enough that only the room checks can refuse it
+  a_slack_free :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_offer |-> sched_left >= SLACK_FREE)
+  else $error("admission offer with %0d cycles left", sched_left);
 
   a_scan_with_decode :
   assert property (@(posedge clk) disable iff (!rst_n) itr_scan_valid |-> itr_decoded);
@@ -220,5 +234,7 @@ bind sx_itr sx_itr_chk #(
     .sched_busy    (sched_busy),
     .half_end      (u_sched.half_end),
     .itr_scan_valid(itr_scan_valid),
-    .itr_decoded   (itr_decoded)
+    .itr_decoded   (itr_decoded),
+    .adm_offer     (|u_adm.valid_rk),
+    .sched_left    (sched_left)
 );
