@@ -83,8 +83,6 @@ module sx_syn_rmw_chk (
   logic     [     31:0] epoch       [         SETS];
   int                   horner_left [         SETS];
   int                   port_quiet  [         SETS];
-  int                   seeded;
-  int                   unseeded;
   capture_t             stage       [SX_SYN_RD_LAT] [LANES];
 
   function automatic capture_t lookup(input logic set, input int lane, input logic [ROW_W-1:0] row);
@@ -107,8 +105,6 @@ module sx_syn_rmw_chk (
     capture_t entry;
     capture_t current;
     if (!rst_n) begin
-      seeded   = 0;
-      unseeded = 0;
       for (int set = 0; set < SETS; set++) begin
         epoch[set]       = 0;
         horner_left[set] = 0;
@@ -170,9 +166,7 @@ module sx_syn_rmw_chk (
         end else if (horner_left[set] != 0) begin
           horner_left[set]--;
           epoch[set]++;
-          if (horner_left[set] == 0 && port_quiet[set] < SEED_QUIET) unseeded++;
           if (horner_left[set] == 0 && port_quiet[set] >= SEED_QUIET) begin
-            seeded++;
             for (int lane = 0; lane < LANES; lane++) begin
               for (int addr = 0; addr < WORDS; addr++) begin
                 shadow_word[set][lane][addr]  = image[set][lane][addr];
@@ -187,8 +181,6 @@ module sx_syn_rmw_chk (
   end
   /* verilator lint_on BLKSEQ */
 
-  final $display("sx_syn_rmw_chk: %0d set epochs seeded, %0d not seeded since the last reset",
-                 seeded, unseeded);
 
   // ===========================================================================
   // Properties
