@@ -137,7 +137,7 @@ formal:
 formal-long:
 	bash scripts/run_formal.sh --long
 
-# One harness of either table, for example make formal-sx_itr
+# One harness of either table, or one task of it, for example make formal-sx_itr.own
 formal-sx_%:
 	bash scripts/run_formal.sh --only sx_$*
 

@@ -1,16 +1,19 @@
 [tasks]
-prove
+cross
+own
 
 [options]
-prove: mode prove
-prove: depth 3
-timeout 300
+mode prove
+depth 3
+timeout 1800
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -D FORMAL -I. sx_itr.v sx_itr_sched.v sx_itr_map.v sx_itr_adm.v sx_itr_xq.v sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
+cross: read_slang -D FORMAL -I. sx_itr.v sx_itr_sched.v sx_itr_map.v sx_itr_adm.v sx_itr_xq.v sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
+own: read_slang -D FORMAL -D SX_ITR_FV_OWN -I. sx_itr.v sx_itr_sched.v sx_itr_map.v sx_itr_adm.v sx_itr_xq.v sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
+setundef -undriven -anyseq
 prep -top sx_itr_fv
 memory_map
 opt -fast

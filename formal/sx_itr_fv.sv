@@ -255,6 +255,8 @@ module sx_itr_fv #(
     end
   end
 
+`ifndef SX_ITR_FV_OWN
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -282,8 +284,6 @@ module sx_itr_fv #(
       itr_xu_delta[32*track_lane+:32] == track_delta;
 
   always @* begin : p_properties
-    integer lane;
-
     if (rst_n) begin
       // An admitted correction reaches the crossing code exactly once, a
       // refused one never
@@ -296,16 +296,187 @@ module sx_itr_fv #(
       a_update_in_half :
       assert (!track_update ||
               (sched_state == ST_HALF && sched_code == track_code_q && sched_left >= 3));
+    end
+  end
 
-      // Exactly the admitted lanes leave as flips
+`endif
+
+  // Exactly the admitted lanes leave as flips, and no slack check can refuse
+  // an offer. Both tasks hold these.
+  always @* begin : p_flips
+    integer lane;
+
+    if (rst_n) begin
       for (lane = 0; lane < NF; lane = lane + 1) begin
         assert (itr_flip_valid[lane] == adm_valid[lane]);
       end
-
-      // No slack check can refuse an offer
       a_slack_free : assert (u_itr.u_adm.valid_rk == {NF{1'b0}} || sched_left >= SLACK_FREE);
     end
   end
+
+  // ===========================================================================
+  // Own write-back
+  // ===========================================================================
+
+  // The decoder results are delayed here to the admission output, where the
+  // write-back of each word must be the syndrome read for it plus the own
+  // contribution of every admitted slot, and nothing for a word with no
+  // admitted slot.
+  localparam OWN_STAGES = 4;
+
+
+  genvar engine_wb;
+  genvar slot_wb;
+
+  logic [DEC_ENGINES-1:0] wb_expect_q;
+  logic [            4:0] wb_lane_q   [DEC_ENGINES];
+  logic [            8:0] wb_row_q    [DEC_ENGINES];
+  logic [           31:0] wb_data_q   [DEC_ENGINES];
+
+  generate
+    for (engine_wb = 0; engine_wb < DEC_ENGINES; engine_wb = engine_wb + 1) begin : g_own
+      logic        stage_code [OWN_STAGES];
+      logic [ 8:0] stage_row  [OWN_STAGES];
+      logic [31:0] stage_syn  [OWN_STAGES];
+      logic [95:0] stage_own  [OWN_STAGES];
+      logic [ 2:0] stage_slots[OWN_STAGES];
+      logic [ 2:0] admitted;
+      logic [31:0] expect_data;
+
+      // The slot stages start empty, so they are compared from reset on
+      initial stage_slots[0] = 3'd0;
+      initial stage_slots[1] = 3'd0;
+      initial stage_slots[2] = 3'd0;
+      initial stage_slots[3] = 3'd0;
+
+      always @(posedge clk) begin : p_stages
+        integer stage;
+        integer slot;
+
+        stage_code[0] <= u_itr.bdc_out_code[engine_wb];
+        stage_row[0]  <= u_itr.bdc_out_tag[(9+32)*engine_wb+32+:9];
+        stage_syn[0]  <= u_itr.bdc_out_tag[(9+32)*engine_wb+:32];
+        stage_own[0]  <= u_itr.bdc_out_own[96*engine_wb+:96];
+        for (slot = 0; slot < 3; slot = slot + 1) begin
+          stage_slots[0][slot] <= u_itr.bdc_out_valid[engine_wb] &&
+              !u_itr.bdc_out_fail[engine_wb] && u_itr.bdc_out_cnt[2*engine_wb+:2] > slot;
+        end
+        for (stage = 1; stage < OWN_STAGES; stage = stage + 1) begin
+          stage_code[stage]  <= stage_code[stage-1];
+          stage_row[stage]   <= stage_row[stage-1];
+          stage_syn[stage]   <= stage_syn[stage-1];
+          stage_own[stage]   <= stage_own[stage-1];
+          stage_slots[stage] <= stage_slots[stage-1];
+        end
+      end
+
+      assign admitted = adm_valid[3*engine_wb+:3];
+
+      always @* begin : p_expect
+        integer slot;
+
+        expect_data = stage_syn[OWN_STAGES-1];
+        for (slot = 0; slot < 3; slot = slot + 1) begin
+          if (admitted[slot]) begin
+            expect_data = expect_data ^ stage_own[OWN_STAGES-1][32*slot+:32];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        wb_expect_q[engine_wb] <= rst_n && admitted != 3'd0;
+        wb_lane_q[engine_wb]   <= {stage_code[OWN_STAGES-1], stage_row[OWN_STAGES-1][3:0]};
+        wb_row_q[engine_wb]    <= stage_row[OWN_STAGES-1];
+        wb_data_q[engine_wb]   <= expect_data;
+      end
+
+      // The slot stages follow the map and admission valid bits, and the
+      // delayed word is the one the unit carries beside them
+      for (slot_wb = 0; slot_wb < 3; slot_wb = slot_wb + 1) begin : g_slot
+        always @* begin
+          if (rst_n) begin
+            a_slot_m1 :
+            assert (u_itr.g_engine[engine_wb].g_slot[slot_wb].u_map.valid_m1 ==
+                    stage_slots[0][slot_wb]);
+          end
+          if (rst_n) begin
+            a_slot_m2 :
+            assert (u_itr.g_engine[engine_wb].g_slot[slot_wb].u_map.valid_m2 ==
+                    stage_slots[1][slot_wb]);
+          end
+          if (rst_n) begin
+            a_slot_rank : assert (u_itr.u_adm.valid_rk[3*engine_wb+slot_wb] == stage_slots[2][slot_wb]);
+          end
+          if (rst_n) begin
+            a_slot_offer :
+            assert ((adm_valid[3*engine_wb+slot_wb] || adm_refused[3*engine_wb+slot_wb]) ==
+                    stage_slots[3][slot_wb]);
+          end
+        end
+      end
+
+      always @* begin : p_own_rows
+        integer stage;
+
+        if (rst_n) begin
+          for (stage = 0; stage < OWN_STAGES; stage = stage + 1) begin
+            if (stage_slots[stage] != 3'd0) begin
+              assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
+            end
+          end
+        end
+      end
+
+      always @* begin
+        if (rst_n) begin
+          if (stage_slots[3] != 3'd0) begin
+            a_own_word :
+            assert (u_itr.own_pipe_q[OWN_STAGES-1][139*engine_wb+:139] ==
+                    {1'b1, stage_code[3], stage_row[3], stage_syn[3], stage_own[3]});
+          end
+          if (stage_slots[2] != 3'd0) begin
+            a_own_word_2 :
+            assert (u_itr.own_pipe_q[2][139*engine_wb+:139] ==
+                    {1'b1, stage_code[2], stage_row[2], stage_syn[2], stage_own[2]});
+          end
+          if (stage_slots[1] != 3'd0) begin
+            a_own_word_1 :
+            assert (u_itr.own_pipe_q[1][139*engine_wb+:139] ==
+                    {1'b1, stage_code[1], stage_row[1], stage_syn[1], stage_own[1]});
+          end
+          if (stage_slots[0] != 3'd0) begin
+            a_own_word_0 :
+            assert (u_itr.own_pipe_q[0][139*engine_wb+:139] ==
+                    {1'b1, stage_code[0], stage_row[0], stage_syn[0], stage_own[0]});
+          end
+        end
+      end
+    end
+  endgenerate
+
+`ifdef SX_ITR_FV_OWN
+  // Each write-back holds every admitted own contribution of its word once
+  always @* begin : p_write_back
+    integer lane;
+    integer engine_index;
+    logic   expected;
+
+    if (rst_n) begin
+      for (lane = 0; lane < 32; lane = lane + 1) begin
+        expected = 1'b0;
+        for (engine_index = 0; engine_index < DEC_ENGINES; engine_index = engine_index + 1) begin
+          if (wb_expect_q[engine_index] && wb_lane_q[engine_index] == lane) begin
+            expected = 1'b1;
+            assert (itr_wb_row[9*lane+:9] == wb_row_q[engine_index] &&
+                    itr_wb_data[32*lane+:32] == wb_data_q[engine_index]);
+          end
+        end
+        assert (itr_wb_req[lane] == expected);
+      end
+    end
+  end
+
+`endif
 
   // ===========================================================================
   // Induction invariants
@@ -338,6 +509,7 @@ module sx_itr_fv #(
       always @* begin
         if (rst_n) begin
           a_meta_window : assert (!u_itr.meta_half_r[stage] || in_window(stage + 1));
+          a_meta_code : assert (!u_itr.meta_half_r[stage] || u_itr.meta_code_r[stage] == sched_code);
         end
       end
     end
@@ -346,6 +518,10 @@ module sx_itr_fv #(
         if (rst_n) begin
           a_input_window :
           assert (!u_itr.bdc_in_valid_b[engine] || in_window(SX_SYN_RD_LAT + 2));
+          a_input_code : assert (!u_itr.bdc_in_valid_b[engine] || u_itr.bdc_in_code_b == sched_code);
+          a_input_row :
+          assert (!u_itr.bdc_in_valid_b[engine] ||
+                  u_itr.bdc_in_row_b[9*engine+:9] == u_itr.bdc_in_row_b[8:0] + engine);
         end
       end
       for (stage = 0; stage < SX_BDC_LAT; stage = stage + 1) begin : g_bdc
@@ -354,6 +530,13 @@ module sx_itr_fv #(
             a_engine_window :
             assert (!u_itr.g_engine[engine].u_bdc.valid_q[stage] ||
                     in_window(SX_SYN_RD_LAT + 3 + stage));
+            a_engine_code :
+            assert (!u_itr.g_engine[engine].u_bdc.valid_q[stage] ||
+                    u_itr.g_engine[engine].u_bdc.code_q[stage] == sched_code);
+            a_engine_row :
+            assert (!u_itr.g_engine[engine].u_bdc.valid_q[stage] ||
+                    u_itr.g_engine[engine].u_bdc.tag_q[stage][40:32] ==
+                    u_itr.g_engine[0].u_bdc.tag_q[stage][40:32] + engine);
           end
         end
       end
@@ -368,6 +551,18 @@ module sx_itr_fv #(
             a_offer_window :
             assert (!(adm_valid[3*engine+slot] || adm_refused[3*engine+slot]) ||
                     in_window(OFFER + 1));
+            a_map1_code :
+            assert (!u_itr.g_engine[engine].g_slot[slot].u_map.valid_m1 ||
+                    u_itr.g_engine[engine].g_slot[slot].u_map.code_m1 == sched_code);
+            a_map2_code :
+            assert (!u_itr.g_engine[engine].g_slot[slot].u_map.valid_m2 ||
+                    u_itr.g_engine[engine].g_slot[slot].u_map.code_m2 == sched_code);
+            a_rank_code :
+            assert (!u_itr.u_adm.valid_rk[3*engine+slot] ||
+                    u_itr.u_adm.pay_rk[PAY_W*(3*engine+slot)+XQ_W] == sched_code);
+            a_offer_code :
+            assert (!(adm_valid[3*engine+slot] || adm_refused[3*engine+slot]) ||
+                    adm_pay[PAY_W*(3*engine+slot)+XQ_W] == sched_code);
           end
         end
       end
@@ -409,6 +604,8 @@ module sx_itr_fv #(
       end
     end
   end
+
+`ifndef SX_ITR_FV_OWN
 
   // Each bank FIFO keeps its pointers, count and reserve, and holds the
   // tracked pair only at the tracked place
@@ -482,7 +679,7 @@ module sx_itr_fv #(
     if (rst_n) begin
       a_track_state : assert (track_state_q != 2'd3);
       if (track_state_q == TR_QUEUED) begin
-        a_track_queued : assert (track_ahead_q < xq_count[5*track_bank+:5]);
+        a_track_queued : assert (track_admitted_q && track_ahead_q < xq_count[5*track_bank+:5]);
         a_track_half :
         assert (sched_state == ST_HALF && sched_code == track_code_q &&
                 sched_left >= track_ahead_q + 5);
@@ -505,5 +702,7 @@ module sx_itr_fv #(
       c_refused : cover (offer_any && !offer_admit);
     end
   end
+
+`endif
 
 endmodule

@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long | --only <harness>]
+# usage: scripts/run_formal.sh [--long | --only <harness>[.<task>]]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -24,21 +24,23 @@ proofs=(
   "sx_dat_dly g4_trim2"
   "sx_dat_dly g4_trim3_words3"
   "sx_dat_dly cover"
-  "sx_itr prove"
+  "sx_itr own"
 )
 
-# Shipped sizes that are too slow for the main table
+# Shipped sizes and the cross task of sx_itr, too slow for the main table
 long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
+  "sx_itr cross"
 )
 
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
   --only)
+    # A harness name, or name.task for one task of it
     selected=()
     for entry in "${proofs[@]}" "${long[@]}"; do
-      [[ "${entry%% *}" == "${2:-}" ]] && selected+=("${entry}")
+      [[ "${entry%% *}" == "${2:-}" || "${entry/ /.}" == "${2:-}" ]] && selected+=("${entry}")
     done
     if [[ ${#selected[@]} -eq 0 ]]; then
       echo "run_formal: no proof named ${2:-}" >&2
@@ -48,7 +50,7 @@ case "${1:-}" in
     ;;
   "") ;;
   *)
-    echo "usage: $0 [--long | --only <harness>]" >&2
+    echo "usage: $0 [--long | --only <harness>[.<task>]]" >&2
     exit 1
     ;;
 esac
