@@ -128,6 +128,11 @@ elif fault == "flip_double":
     edit("rtl/sx_itr.v", "adm_pay[PAY_W*gl+XQ_W];", "flip_pay[PAY_W*gl+XQ_W];")
     edit("rtl/sx_itr.v", "assign itr_flip_valid = adm_valid;",
          "assign itr_flip_valid = adm_valid | {dup_flip, {(NF - 1) {1'b0}}};")
+elif fault == "wb_refused":
+    # The write-back adds the own contribution of slot 2 whenever slot 0 is
+    # admitted, whether slot 2 was admitted, refused or empty
+    edit("rtl/sx_itr.v", "        if (adm_valid[SLOTS*e+k]) begin",
+         "        if (adm_valid[SLOTS*e+k] || (k == 2 && adm_valid[SLOTS*e])) begin")
 elif fault == "valid_slip":
     # Output valid leaves one cycle ahead of its word
     edit("rtl/sx_dat.v", "assign sys_rx_valid = dat_rd_valid_q4;",
