@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long | --only <harness>[.<task>]]
+# usage: scripts/run_formal.sh [--long | --lif | --only <harness>[.<task>]]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -34,12 +34,24 @@ long=(
   "sx_itr cross"
 )
 
+# Line interface FIFO and deskew
+lif=(
+  "sx_lif_afifo prove"
+  "sx_lif_afifo depth8"
+  "sx_lif_afifo depth16"
+  "sx_lif_afifo slices"
+  "sx_lif_afifo cover"
+  "sx_lif_dsk prove"
+  "sx_lif_dsk cover"
+)
+
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
+  --lif) proofs=("${lif[@]}") ;;
   --only)
     # A harness name, or name.task for one task of it
     selected=()
-    for entry in "${proofs[@]}" "${long[@]}"; do
+    for entry in "${proofs[@]}" "${long[@]}" "${lif[@]}"; do
       [[ "${entry%% *}" == "${2:-}" || "${entry/ /.}" == "${2:-}" ]] && selected+=("${entry}")
     done
     if [[ ${#selected[@]} -eq 0 ]]; then
@@ -50,12 +62,12 @@ case "${1:-}" in
     ;;
   "") ;;
   *)
-    echo "usage: $0 [--long | --only <harness>[.<task>]]" >&2
+    echo "usage: $0 [--long | --lif | --only <harness>[.<task>]]" >&2
     exit 1
     ;;
 esac
 
-for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla yices-smt2; do
   if ! command -v "${tool}" > /dev/null; then
     echo "run_formal: ${tool} not found" >&2
     exit 1
@@ -92,7 +104,7 @@ for entry in "${proofs[@]}"; do
     failed=$((failed + 1))
     grep -E "Assert failed|Unreached|summary" "${dir}.log" | sed 's/^/  /' | head -20
   fi
-  printf 'formal: %-12s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
+  printf 'formal: %-13s %-18s %-8s %4d s\n' "${name}" "${task}" "${status}" "${elapsed}"
 done
 
 total=$(($(date +%s) - start_all))
