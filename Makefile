@@ -206,6 +206,10 @@ formal-lif:
 formal-long:
 	bash scripts/run_formal.sh --long
 
+# One harness of either table, or one task of it, for example make formal-sx_itr.own
+formal-sx_%:
+	bash scripts/run_formal.sh --only sx_$*
+
 coverage:
 	bash scripts/run_coverage.sh
 

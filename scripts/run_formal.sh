@@ -2,7 +2,7 @@
 # =============================================================================
 # run_formal.sh : run SymbiYosys proofs and check every result
 # =============================================================================
-# usage: scripts/run_formal.sh [--long | --lif]
+# usage: scripts/run_formal.sh [--long | --lif | --only <harness>[.<task>]]
 set -uo pipefail
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
@@ -24,12 +24,14 @@ proofs=(
   "sx_dat_dly g4_trim2"
   "sx_dat_dly g4_trim3_words3"
   "sx_dat_dly cover"
+  "sx_itr own"
 )
 
-# Shipped sizes that are too slow for the main table
+# Shipped sizes and the cross task of sx_itr, too slow for the main table
 long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
+  "sx_itr cross"
 )
 
 # Line interface FIFO and deskew
@@ -46,14 +48,26 @@ lif=(
 case "${1:-}" in
   --long) proofs=("${long[@]}") ;;
   --lif) proofs=("${lif[@]}") ;;
+  --only)
+    # A harness name, or name.task for one task of it
+    selected=()
+    for entry in "${proofs[@]}" "${long[@]}" "${lif[@]}"; do
+      [[ "${entry%% *}" == "${2:-}" || "${entry/ /.}" == "${2:-}" ]] && selected+=("${entry}")
+    done
+    if [[ ${#selected[@]} -eq 0 ]]; then
+      echo "run_formal: no proof named ${2:-}" >&2
+      exit 1
+    fi
+    proofs=("${selected[@]}")
+    ;;
   "") ;;
   *)
-    echo "usage: $0 [--long | --lif]" >&2
+    echo "usage: $0 [--long | --lif | --only <harness>[.<task>]]" >&2
     exit 1
     ;;
 esac
 
-for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla yices-smt2; do
   if ! command -v "${tool}" > /dev/null; then
     echo "run_formal: ${tool} not found" >&2
     exit 1
