@@ -7,6 +7,10 @@ half-iterations, and delays every word by a constant number of cycles on both
 paths. Both streams are 256 bits wide on one clock of 533.3 MHz, and the
 registers sit on APB. The RTL is Verilog-2005 for ASAP7.
 
+A second top, the four-lane line interface sx_lif_top, connects four SerDes
+lanes to the line ports of sx_top or to any OTU4 framer, and is described in
+its own section below.
+
 ## Block diagram
 
 ```
@@ -93,6 +97,63 @@ and sign-off document.
   of them on older RTL), and sx_bdc, most of sx_enc and parts of sx_ilv
   have no layout (`make pnr`).
 
+## Line interface
+
+sx_lif_top is a four-lane line interface, a second top that can be used
+alone in front of any OTU4 framer or wired to the line ports of sx_top.
+On receive it finds the lane marker of each lane at any bit offset, learns
+the logical lane order, removes up to 180 ns of skew, recombines and
+descrambles the OTU4 stream into frame-aligned 256-bit words, and keeps the
+output at the nominal word rate with fill words while alignment is lost.
+On transmit it locks to the frames of an OTU word stream, scrambles it and
+deals 16-byte blocks to four lanes on one lane clock, which paces the
+source through the request strobe tx_req. Its specification is
+`doc/lif_interface.rst` and its register header `sw/sx_lif_regs.h`.
+
+```
+ rx_lane_clk[i] │ clk
+ lane i ──► sx_lif_rxq ─┼─► sx_lif_lane ×4 ─► sx_lif_dsk ─► sx_lif_rxm ─► rx_data, rx_valid, rx_sof
+ (×4)      async FIFO   │   bit align,        deskew in     lane reorder, recombine,
+                        │   marker lock       4 reg. files  descramble, fill
+ tx_lane_clk            │
+ lanes 0-3 ◄────────────┼── sx_lif_tx ◄── tx_data, tx_valid   (tx_req paces the source)
+                        │   frame lock, scramble, deal, async FIFO
+ APB ◄──► sx_lif_csr (control, status, skew, alarms, counters)
+```
+
+* Six clock domains: the core clock (1,875 ps), four receive lane clocks
+  and one transmit lane clock (2,289 ps), crossed only by gray-coded FIFO
+  pointers and synchronized levels.
+* Marker lock with a 3-bit FAS tolerance at the locked offset, loss after
+  five bad markers, a slip found at the slipped lane's next marker, a
+  per-lane activity watchdog, and the MFAS mask that follows the
+  descramble enable.
+* Deskew of 128 lane words per lane in fakeregfile_128x64 macros, start
+  frame chosen ahead of every lane, lockstep read, frame-count check at
+  every frame start.
+* Five frames of fill at the nominal rate after any loss of alignment, so
+  that sx_top flushes the superframe in progress and never decodes frames
+  from both sides of the loss.
+
+The line interface figures below were measured on the RTL of this tree.
+Frames are 510 lane words (1.168 µs).
+
+| figure | bound | measured | make target |
+|---|---|---|---|
+| alignment from reset, clean lanes, every lane order, skew 0 and 79 lane words | 12 frames | 8.03 to 9.17 frames in 51 runs | `test-lif` (`lif-perm-*`, `lif-skew-*`) |
+| realignment after a one-bit or one-word slip, from the marker that finds it | 12 frames | 5.02 to 5.03 frames, each slip found at the next marker | `lif-li2-slip-0` to `3` |
+| realignment after a lane reset | 12 frames | 5.03 frames | `lif-rst-lane-0` to `3` |
+| receive latency from the latest lane | 48 clk cycles | 12.8 to 17.5 cycles | every `test-lif` test |
+| markers at BER 1e-3 and 5e-3 | no loss of lock | no loss, bad-marker counts equal to the channel's | `lif-ber`, `lif-ber-high` |
+| loop sx_top → sx_lif_tx → four lanes (skew, swap, bit offset, +100 ppm, BER 1e-3) → sx_lif receive → sx_top | 20 superframes, no residual error | 20 superframes, 10,460 channel bit errors, 0 residual bits | `lif-loop` |
+| loss of alignment in each frame of a superframe in the sx_top loop | superframe in progress flushed, no mixed superframe decoded | 4 losses, 8 superframes flushed as the decoder model expects, none of them corrected | `lif-li3` |
+| synthesis of sx_lif_top, six clocks, slow corner | 1,875 ps core, 2,289 ps lanes | 65,265 cells, 16,235 flops, 4 macros; worst slack +558 ps (core) and +1,557 ps (lanes) as mapped, no negative slack after repair_design | `make synth-lif` |
+| proofs: asynchronous FIFO with two unrelated clocks (order, nothing lost or duplicated, no overflow or underflow, reset of either side), deskew lockstep read | unbounded | 7 of 7 proved by k-induction in 17 s, each shown to fail on planted faults | `make formal-lif` (in `make formal`) |
+
+Every design review finding of the line interface (LI1 to LI5) has its
+test, listed in the design review. The benches, model and channel are
+described in `dv/lif/README.rst`.
+
 ## Build and test
 
 The test command is `make ci`, which `.ci/run` calls after installing the
@@ -100,7 +161,9 @@ Python packages it needs (numpy and galois) and checking the tools. It runs
 `lint` (Verilator -Wall and slang on `rtl/sx_top.f`), `elab` (Yosys
 structural checks) and `test` (every unit and top-level test), then
 `formal` (SymbiYosys proofs), `coverage` (line, branch and cover-point
-coverage) and `mutants` (the mutant table). All six steps start at once
+coverage) and `mutants` (the mutant table). The line interface joins
+`lint`, `elab`, `test` and `formal` with `lint-lif`, `elab-lif`, `test-lif`
+and the proofs of `formal-lif`. All six steps start at once
 and share one jobserver of one job per core, at most one per 2 GB of
 memory, which `.ci/run` passes to make as `-j` and `SX_JOBS`. The CI time
 of this flow on an idle machine has not been measured yet: its `make ci`
@@ -124,7 +187,8 @@ under a structural sx_top (`gate-netlist`), runs the Icarus testbench from
 X on it (`gate-xprop`) and the top-level loop test against the model in
 Verilator (`gate-sim`). `GATE_UNITS` keeps the units not listed as RTL,
 and `gate-xprop-groups` runs the Icarus check on groups of units that fit
-in memory.
+in memory. `make synth-lif` synthesizes and times sx_lif_top with all six
+clocks.
 
 ## Repository layout
 
@@ -133,8 +197,9 @@ in memory.
 | `rtl/` | RTL, `sx_top.f` file list, `include/` constants and shared functions, `tables/` generated tables |
 | `dv/model/` | C reference model over DPI-C |
 | `dv/tb/` | top-level and receive-core testbenches |
+| `dv/lif/` | line interface model, four-lane channel, benches and their make fragment |
 | `dv/units/` | unit testbenches |
-| `dv/checkers/` | bound SystemVerilog checkers |
+| `dv/checkers/` | bound SystemVerilog checkers, `lif/` those of the line interface |
 | `dv/ram_models/` | behavioural models of the ASAP7 platform macros |
 | `dv/tests/cases/` | test inputs written by the project |
 | `dv/mutants/` | mutant table (deliberate test bugs) |
@@ -144,7 +209,7 @@ in memory.
 | `doc/` | specification, design review, physical design, verification and sign-off |
 | `syn/` | synthesis, timing and elaboration scripts, `pnr/` layout config and SDC |
 | `scripts/` | table generator, code check, parameter sweep, mutant, coverage and formal scripts |
-| `sw/` | register header |
+| `sw/` | register headers of both tops |
 
 ## Release
 
@@ -158,6 +223,23 @@ every unit but sx_itr and sx_dat as netlists, not on the whole netlist. These an
 best figures.
 
 ## Changelog
+
+### Since 1.0
+
+* The four-lane line interface sx_lif_top: specification, RTL of every
+  unit, reference model and four-lane channel, standalone and sx_top loop
+  tests, bound checkers, two proofs, six-clock synthesis, all in CI but
+  synthesis.
+* Admission of sx_itr is tested at every limit by its own bench, and the
+  syndrome-bypass twin is seeded from the accumulation result.
+* A proof of sx_itr at 32 rows with the decoders cut: every write-back
+  holds each admitted own contribution exactly once.
+* Layout constraints time rst_n as a port with recovery and removal
+  checks, and sx_ilv is set up to be laid out whole.
+* CI shares one jobserver across all steps, sized from the cores and
+  memory present, and runs each mutant against a narrower test.
+* The README keeps the summary, and the detailed tables moved to the
+  verification and sign-off document.
 
 ### 1.0
 
@@ -227,27 +309,33 @@ The items below are open. Each is a known gap, not a passing check.
    and are left out of the gate-level build (gate-level simulation
    datasheet, section 4).
 6. The formal proofs cover the correction FIFO, the flip queue with its
-   bank, admission, the syndrome bypass of one sx_syn lane at 32 rows and
-   the delay line, at the reduced sizes argued in the formal proofs
-   datasheet. The
-   three invariants of the iterated path (syndromes at each boundary,
-   exactly-once corrections, valid delay of the whole receive path) are not
-   proved across sx_syn, sx_itr and sx_dat together at a small row count.
-   They are checked as SVA in simulation. The flip proof assumes the address
+   bank, admission, the syndrome bypass of one sx_syn lane at 32 rows, the
+   delay line, and sx_itr at 32 rows with its decoders cut, whose own task
+   (each write-back holds every admitted own contribution exactly once,
+   flips equal to the admitted lanes) is proved. The three invariants of
+   the iterated path (syndromes at each boundary, exactly-once corrections
+   to data and both syndromes, valid delay of the whole receive path) are
+   not proved across sx_syn, sx_itr and sx_dat together. The cross task of
+   the sx_itr harness (a tracked correction's cross update exactly once,
+   inside its half-iteration) was undecided after 1,800 s at k = 2 and 3,
+   so `make formal-long`, which holds it, fails. The planted dropped cross
+   update and one-cycle valid slip have no proof to fail, and the doubled
+   flip leaves the own task undecided (UNKNOWN) rather than failed.
+   The invariants are checked as SVA in simulation. The flip proof assumes the address
    plan that keeps the stream off a macro taking a flip, and the queue and
    admission proofs are composed by shared assumptions, not in one harness.
-7. The concurrent twin of the syndrome bypass (a_syn_read_value) learns
-   each word from its first read after accumulation, so cross updates that
-   reach a slope word before its first read are checked only by the
-   syndrome invariant. The planted faults of the twins each change one line
-   that drives or connects a port of the checked unit, not its internal
-   logic. a_adm_room, a_adm_limits and a_adm_deadline fired only beside
-   other assertions, under a fault that admits the last lane in every
-   cycle. The two faults that remove the cross-update or the flip slack of
-   admission fired nothing in `test-itr`, so no test is known to admit a
-   correction close to its deadline.
-8. The syndrome-invariant checker reads the syndrome RAM by hierarchical
-   name, so it relies on sx_ram_2p placing a 32 by 32 array in one
+7. The two slack checks of admission can never refuse inside sx_itr: every
+   offer comes at least 45 cycles before the end of its half-iteration,
+   while the room checks admit places that need only 21 and 34 cycles
+   (microarchitecture, section 7.2, and the assertion a_slack_free). The
+   planted faults that remove either slack are therefore killed only by
+   the admission bench of `test-itr`, which drives the time left directly,
+   and the slack logic is unused in the shipped decoder. The planted faults
+   of the older twins each change one line that drives or connects a port
+   of the checked unit, not its internal logic.
+8. The syndrome-invariant checker, and now the syndrome read twin
+   a_syn_read_value when it seeds its shadow, read the syndrome RAM by
+   hierarchical name, so it relies on sx_ram_2p placing a 32 by 32 array in one
    fakeregfile_32x46 and on the memory name inside its simulation model. It
    does not check the starting syndromes, which `test-ilvsyn` and the data
    scoreboards check.
@@ -286,3 +374,22 @@ The items below are open. Each is a known gap, not a passing check.
     and 305 s, sx_itr_adm prove at 303 s, and the builds of m17, m18 and
     m33 ran past 900 s, so `formal` and `mutants`, and with them `make ci`,
     can fail for load alone.
+18. sx_lif_top is 65,265 cells as mapped, above the 40,000 cells of a whole
+    layout, because its five asynchronous FIFOs are flops (33,586 cells).
+    It has no layout, its netlist has not run a test or the check from X,
+    and its constraint file has not been tried in the layout flow.
+19. The line interface has no coverage figure, no cover points and no
+    mutant rows yet, and its proofs do not cover the loss-of-alignment fill
+    rule or the lane lock bound. Each test runs one seed. The counter
+    update edge of its registers and the exact overflow count are not
+    checked.
+20. A FAS emulated in the payload of a lane can delay its alignment by one
+    marker period (12.01 frames measured, against 12 for clean lanes),
+    because a lane confirms one candidate at a time, and an emulated FAS
+    one word before a locked lane's marker is taken as a slip.
+21. The transmit FIFO starts at eight entries as seen by the lane side, so
+    it holds nine or ten when reading starts, and a source may wander by
+    four words peak to peak. The reset of a lane domain asserts
+    asynchronously into logic whose outputs feed units still running on
+    clk, so a sample at that edge may be metastable. The loss of alignment
+    it causes is the same either way.
