@@ -135,20 +135,22 @@ source through the request strobe tx_req. Its specification is
   that sx_top flushes the superframe in progress and never decodes frames
   from both sides of the loss.
 
-The line interface figures below were measured on the RTL of this tree.
-Frames are 510 lane words (1.168 µs).
+The four targets of the line interface and their figures, measured on
+the RTL of this tree, are listed below. Frames are 510 lane words
+(1.168 µs).
 
-| figure | bound | measured | make target |
+| target | requirement | measured | make target |
 |---|---|---|---|
-| alignment from reset, clean lanes, every lane order, skew 0 and 79 lane words | 12 frames | 8.03 to 9.17 frames in 51 runs | `test-lif` (`lif-perm-*`, `lif-skew-*`) |
-| realignment after a one-bit or one-word slip, from the marker that finds it | 12 frames | 5.02 to 5.03 frames, each slip found at the next marker | `lif-li2-slip-0` to `3` |
-| realignment after a lane reset | 12 frames | 5.03 frames | `lif-rst-lane-0` to `3` |
-| receive latency from the latest lane | 48 clk cycles | 12.8 to 17.5 cycles | every `test-lif` test |
-| markers at BER 1e-3 and 5e-3 | no loss of lock | no loss, bad-marker counts equal to the channel's | `lif-ber`, `lif-ber-high` |
-| loop sx_top → sx_lif_tx → four lanes (skew, swap, bit offset, +100 ppm, BER 1e-3) → sx_lif receive → sx_top | 20 superframes, no residual error | 20 superframes, 10,460 channel bit errors, 0 residual bits | `lif-loop` |
-| loss of alignment in each frame of a superframe in the sx_top loop | superframe in progress flushed, no mixed superframe decoded | 4 losses, 8 superframes flushed as the decoder model expects, none of them corrected | `lif-li3` |
-| synthesis of sx_lif_top, six clocks, slow corner | 1,875 ps core, 2,289 ps lanes | 65,265 cells, 16,235 flops, 4 macros; worst slack +558 ps (core) and +1,557 ps (lanes) as mapped, no negative slack after repair_design | `make synth-lif` |
-| proofs: asynchronous FIFO with two unrelated clocks (order, nothing lost or duplicated, no overflow or underflow, reset of either side), deskew lockstep read | unbounded | 7 of 7 proved by k-induction in 17 s, each shown to fail on planted faults | `make formal-lif` (in `make formal`) |
+| 1 | any lane order, bit offset, skew up to 180 ns and lane clocks within ±100 ppm recombined bit-exact, nothing lost or duplicated once aligned | met: all 24 lane orders, skew 0 and 79 lane words on each lane, ±100 ppm with jitter, every aligned word equal to the model | `test-lif` (`lif-perm-*`, `lif-skew-*`) |
+| 2 | alignment within 12 frames from clean lanes and after a slip or lane reset, slip found at the next marker, no mixed superframe decoded after a loss | met: 8.03 to 9.17 frames from reset, 5.03 after a slip or lane reset, each slip found at the next marker, a loss in each frame of a superframe flushed with none mixed decoded | `lif-li2-slip-*`, `lif-rst-lane-*`, `lif-li3` |
+| 3 | sx_top loop through the four-lane channel at BER 1e-3, 20 superframes, no residual error | met: 20 superframes, 10,460 channel bit errors, 0 residual bits | `lif-loop` |
+| 4 | 1,875 ps core and 2,289 ps lane clocks on ASAP7, laid out whole | synthesis met (+558 ps core, +1,557 ps lanes as mapped), not laid out (known issue 18) | `make synth-lif` |
+
+* Receive latency from the latest lane: 12.8 to 17.5 cycles against the
+  bound of 48 (every `test-lif` test).
+* Proofs: the asynchronous FIFO with two unrelated clocks and the deskew
+  lockstep read, 7 of 7 proved unbounded in 17 s (`make formal-lif`, part
+  of `make formal`).
 
 Every design review finding of the line interface (LI1 to LI5) has its
 test, listed in the design review. The benches, model and channel are
