@@ -23,10 +23,12 @@ sx_aln_rx_UTIL  := 35
 
 # Receive interleaver, as instantiated in sx_rxc. Hold repair at the data
 # pins of its 64 register files needs more buffers than the default limit.
+# Global routing left overflow at the read data pins of the register files
+# at 30 %, so the core is sized for 20 %.
 sx_ilv_TOP            := sx_ilv
 sx_ilv_FILES          := sx_ilv.v sx_ilv_wr.v sx_ilv_rd.v sx_ilv_store.v sx_ram_2p.v
 sx_ilv_PARAMS         := TX 0
-sx_ilv_UTIL           := 30
+sx_ilv_UTIL           := 20
 sx_ilv_BUFFER_PERCENT := 100
 
 # -----------------------------------------------------------------------------
