@@ -162,11 +162,17 @@ tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
 sx_syn_lane are fakeregfile_32x46. The sx_aln_rx time adds two runs, the
 first killed for memory in detailed routing and the second resumed there.
 
+Every row above was measured with the false path from rst_n that
+section 3 no longer has, so none of them includes the recovery and
+removal checks of the asynchronous reset.
+
 The three rows on older RTL differ from this tree as follows. sx_aln_rx
 predates the 11 copies of its byte offset register (891 more cells as
 mapped). sx_dat_bank predates the flip mask decoded one cycle ahead.
-sx_itr_xq predates the copy of the write pointer in each entry. None of the
-three was repeated.
+sx_itr_xq predates the copy of the write pointer in each entry. A repeat
+of sx_itr_xq on this tree was stopped three times, in global and detailed
+routing, when the shared machine had less than 3 GB of memory left, and
+sx_aln_rx was not repeated for lack of time.
 
 5 Units not laid out
 ====================
@@ -180,7 +186,16 @@ Unit or leaf        Cells       Reason
 sx_syn, whole       48,143      not run. Its leaf sx_syn_lane passed, and
                                 the rest of sx_syn is 32 instances of it
                                 with their port wiring.
-sx_ilv, whole       32,719      not run. Its leaf sx_ilv_wr passed.
+sx_ilv, whole       32,719      first run at 30 % utilization stopped by
+                                global routing overflow (GRT-0116, 139
+                                overflowing edges of 5.4 M, at the read
+                                data pins of the register files), after
+                                hold repair had met hold at the clock tree
+                                stage with 6,842 buffers. WC setup slack
+                                +883 ps after the clock tree, 52,389
+                                instances, 2.7 h, 1.9 GB. A second run at
+                                20 % had not finished when this table was
+                                written. Its leaf sx_ilv_wr passed.
 sx_itr, whole       363,912     larger than what routes on this machine.
                                 Its five leaves passed, and its four
                                 sx_bdc engines are listed below.
@@ -207,7 +222,15 @@ sx_ilv_store        2,048       clock tree stage stopped by the flow's
                                 fakeregfile_32x46 macros. One run.
 sx_ilv_rd           21,159      killed for memory in detailed routing,
                                 at 6.3 GB on the shared machine. One run.
-sx_enc_par          10,609      not run for lack of time
+sx_enc_par          10,609      one run on this tree, stopped at 60 % of
+                                the first detailed-routing pass (2,121
+                                violations, 6.9 GB) because the shared
+                                machine ran out of memory. After global
+                                routing it had 13,005 instances with 48
+                                fakeregfile_32x46 macros, WC setup slack
+                                +561 ps and −4.1 ps of hold slack. Hold
+                                repair at the clock tree stage placed 1,648
+                                buffers within the default limit.
 sx_enc_buf          21,917      not run for lack of time
 sx_enc_solve        21,300      not run for lack of time
 ==================  ==========  ===============================================
