@@ -35,16 +35,20 @@ run. The steps of ``make ci`` are listed below.
    * - Target
      - Content
    * - ``lint``
-     - Verilator -Wall and slang on ``rtl/sx_top.f``
+     - Verilator -Wall and slang on ``rtl/sx_top.f`` and
+       ``rtl/sx_lif_top.f`` (``lint-lif``)
    * - ``elab``
      - Yosys structural checks of the whole design (no unintended latch,
-       combinational loop, undriven or multiply driven net)
+       combinational loop, undriven or multiply driven net), for sx_top
+       and for sx_lif_top (``elab-lif``)
    * - ``test``
      - every unit test and the top-level and receive-core tests of
-       section 3 and 4
+       section 3 and 4, and the line interface tests of ``test-lif``
+       (described in the line interface verification datasheet,
+       ``dv/lif/README.rst``)
    * - ``formal``
      - the SymbiYosys proofs of the main table in the formal proofs
-       datasheet
+       datasheet, and the line interface proofs (``formal-lif``)
    * - ``coverage``
      - line, branch and cover-point coverage of the unit tests and a
        top-level subset, as the RTL coverage datasheet describes
@@ -290,8 +294,10 @@ The checks below are all in ``make test`` unless stated otherwise.
      - 9 runs passed
      - ``test-ilvsyn``
    * - sx_itr against an independent Python schedule, queue overflow,
-       same-bank bursts, read-out deadlines and late starts
-     - 206 passed
+       same-bank bursts, read-out deadlines and late starts, and the
+       admission bench with every check at its last admitting and first
+       refusing value (20,053 offers)
+     - 248 passed
      - ``test-itr``
    * - sx_dat delay, gap restart, flip landing, and the RAM wrappers
        (including both sides of the flop limits of sx_ram_2p)
@@ -334,6 +340,11 @@ The checks below are all in ``make test`` unless stated otherwise.
        flush and restart, fill columns, reset, gaps)
      - every test passed
      - ``tb-rxc-*``
+   * - receive core with the last offers of a half-iteration past the room
+       limit of one bank FIFO and of one flip queue
+     - 13 passed, 72 planted errors, 71 refused and counted, 0 residual
+       bits
+     - ``tb-rxc-limit``
    * - syndrome invariant at every half-iteration boundary, each admitted
        correction applied exactly once to data and both syndromes and a
        refused one to none, output valid equal to input valid delayed by D
@@ -357,11 +368,17 @@ The checks below are all in ``make test`` unless stated otherwise.
        the budget says
      - 35 passed
      - ``make params``
-   * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass and
-       sx_dat_dly proved unbounded at the sizes listed in the formal proofs
-       datasheet, every cover reached
-     - 13 of 13 passed
-     - ``formal``
+   * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass,
+       sx_dat_dly and the own task of sx_itr at 32 rows proved unbounded at
+       the sizes listed in the formal proofs datasheet, every cover reached
+     - every proof of ``make formal`` passed (the own task of sx_itr in
+       31 s); the cross task of sx_itr is undecided and sits in
+       ``make formal-long``, which therefore fails (README known issue 6)
+     - ``formal``, ``formal-long``
+   * - sx_lif_afifo with two unrelated clocks at four sizes and the deskew
+       lockstep read of sx_lif_dsk, unbounded, covers reached
+     - 7 of 7 passed in 17 s
+     - ``formal-lif`` (in ``formal``)
    * - RTL coverage of the unit tests and a top-level subset, with the
        cover points of the test plan
      - 99.77 % of lines (869 of 871, the function bodies of
