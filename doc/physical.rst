@@ -140,7 +140,7 @@ sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925
 sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6   older
 sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1   final
 sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2   final
-sx_dat_bank   3,990   1       1,866   31.4   589     58.5   1,086   15.0   3,983   0    16.9   3.0   older
+sx_dat_bank   4,307   1       1,884   31.5   792     40.4   1,128   18.1   4,295   0    15.5   3.5   final
 sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8   final
 sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5   final
 sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   final
@@ -162,17 +162,17 @@ tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
 sx_syn_lane are fakeregfile_32x46. The sx_aln_rx time adds two runs, the
 first killed for memory in detailed routing and the second resumed there.
 
-Every row above was measured with the false path from rst_n that
-section 3 no longer has, so none of them includes the recovery and
-removal checks of the asynchronous reset.
+The sx_dat_bank row was measured with the constraints of section 3,
+including the recovery and removal checks of rst_n. Every other row was
+measured with an earlier false path from rst_n, so its slacks leave out
+those checks.
 
-The three rows on older RTL differ from this tree as follows. sx_aln_rx
+The two rows on older RTL differ from this tree as follows. sx_aln_rx
 predates the 11 copies of its byte offset register (891 more cells as
-mapped). sx_dat_bank predates the flip mask decoded one cycle ahead.
-sx_itr_xq predates the copy of the write pointer in each entry. A repeat
-of sx_itr_xq on this tree was stopped three times, in global and detailed
-routing, when the shared machine had less than 3 GB of memory left, and
-sx_aln_rx was not repeated for lack of time.
+mapped). sx_itr_xq predates the copy of the write pointer in each entry.
+A repeat of sx_itr_xq on this tree was stopped three times, in global
+and detailed routing, when the shared machine had less than 3 GB of
+memory left. sx_aln_rx was not repeated for lack of time.
 
 5 Units not laid out
 ====================
