@@ -163,7 +163,9 @@ sx_syn_lane are fakeregfile_32x46. The sx_aln_rx time adds two runs, the
 first killed for memory in detailed routing and the second resumed there.
 
 The sx_dat_bank row was measured with the constraints of section 3,
-including the recovery and removal checks of rst_n. Every other row was
+including the recovery and removal checks of rst_n. Its worst removal
+slack is +30.5 ps at BC and its worst recovery slack +1,323 ps at WC
+(``6_finish.rpt``). Every other row was
 measured with an earlier false path from rst_n, so its slacks leave out
 those checks.
 
