@@ -93,9 +93,9 @@ and sign-off document.
 * Timing: the linked whole design misses 1,875 ps by 815 ps, on a path from
   the penable input into sx_csr (`make synth`, `syn/sta_top.sh`).
 * Layout: sx_aln_tx, sx_csr, sx_aln_rx and twelve leaves passed with every
-  net routed, no DRC violation and no negative slack at WC and BC (three
-  of them on older RTL), and sx_bdc, most of sx_enc and parts of sx_ilv
-  have no layout (`make pnr`).
+  net routed, no DRC violation and no negative slack at WC and BC (two of
+  them on older RTL), and sx_bdc, most of sx_enc and sx_ilv whole have no
+  layout (`make pnr`, known issue 3).
 
 ## Line interface
 
@@ -281,25 +281,28 @@ The items below are open. Each is a known gap, not a passing check.
    the unit netlists as mapped (`syn/sta_top.sh`), so it carries the
    unbuffered nets of each unit and no placement.
 3. Layout has passed for sx_aln_tx, sx_csr and sx_aln_rx whole and for
-   twelve leaves (physical design document, section 4), three of them (sx_aln_rx,
-   sx_dat_bank, sx_itr_xq) on RTL before their last timing changes.
-   Neither leaf of sx_bdc has a layout: sx_bdc_loc (24,777 cells) was
-   killed for memory once and stopped for time once in detailed routing,
-   and sx_bdc_pos (45,338 cells) was stopped for time there, after global
-   routing at +738 ps and +524 ps of WC setup slack. sx_ilv_store stopped at the clock tree stage: the flow's
-   limit on hold buffers was reached after 1,473 buffers, with −71 ps of
-   hold slack left at the data pins of its 32 register files (BC). sx_ilv_rd
-   was killed for memory in detailed routing. sx_enc_par, sx_enc_buf and
-   sx_enc_solve were not run, so sx_enc has only its mux laid out and
-   sx_ilv only its writer. No whole sx_syn, sx_ilv or sx_enc layout was
-   tried, although all three are now below 100,000 cells, and no unit was
-   laid out at a reduced row count. sx_itr_adm keeps +2.5 ps of hold slack
-   at WC and sx_syn_lane +3.9 ps at BC.
-4. sx_aln_rx keeps only +1.4 ps of hold slack at BC after layout. A unit
-   layout assumes a fifth of the period at each port, and the sum across a
-   boundary is checked only by the linked run on netlists as mapped. The
-   false path from rst_n also drops the recovery and removal checks of the
-   asynchronous reset.
+   twelve leaves (physical design document, section 4). sx_dat_bank was
+   repeated on the RTL of this tree and passed with the reset timed as a
+   port (+791.8 / +40.4 ps WC, +1,128.3 / +18.1 ps BC). sx_aln_rx and
+   sx_itr_xq still have only rows on older RTL: a repeat of sx_itr_xq was
+   stopped three times for memory on the shared machine. sx_ilv whole,
+   with the flow's hold-buffer limit raised for it, met hold after the
+   clock tree with 6,842 buffers and +883 ps WC setup, then stopped in
+   global routing at 30 % utilization on congestion at the register file
+   read pins (139 overflowing edges). Its second attempt at 20 % had not
+   finished when this tree was written. sx_enc_par was stopped for memory
+   in detailed routing (+561 ps WC setup and −4.1 ps hold after global
+   routing). sx_enc_buf, sx_enc_solve, sx_bdc_loc and sx_bdc_pos were not
+   run on this tree, and neither leaf of sx_bdc has a layout (earlier:
+   sx_bdc_loc killed for memory once and stopped for time once, sx_bdc_pos
+   stopped for time, +738 ps and +524 ps WC setup after global routing).
+   sx_itr_adm keeps +2.5 ps of hold slack at WC and sx_syn_lane +3.9 ps at
+   BC.
+4. Every layout row but sx_dat_bank was measured with the former false
+   path from rst_n, so without the recovery and removal checks that the
+   constraints now apply. sx_aln_rx keeps only +1.4 ps of hold slack at BC.
+   A unit layout assumes a fifth of the period at each port, and the sum
+   across a boundary is checked only by the linked timing run.
 5. The gate-level loop test against the model (`gate-sim`) has not run on
    the whole netlist. It passed with every unit but sx_itr and sx_dat as
    netlists (183,666 cells), those two as RTL. The whole netlist of this
