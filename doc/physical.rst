@@ -276,6 +276,45 @@ flow buffers that net, but the two paths are not closed as mapped. The
 boundary paths from sx_itr to sx_syn and from sx_aln_rx into sx_itr and
 sx_ilv pass. The run took 2 minutes 38 seconds and 4.0 GB.
 
+The tree with the registered APB decode of sx_csr, a register copy of each
+control output for its receiving unit and the write-buffer request of
+sx_dat decoded per bank was synthesized again with the scripts of ``make
+synth`` and linked by ``syn/sta_top.sh``, once with the netlists as mapped
+and once with ``--repaired`` on the netlists that ``syn/repair.sh`` wrote
+after repair_design. The worst slack per unit instance is given in the
+following table.
+
+=============  ==========  ===============  ============================  ===============
+Instance       Cells       As mapped (ps)   Start point as mapped         Repaired (ps)
+=============  ==========  ===============  ============================  ===============
+u_rxc.u_dat    427,850     +158             input valid flop of u_dat     +649
+u_rxc.u_syn    48,143      +207             u_rxc.u_itr                   +1,121
+u_aln_rx       10,671      +303             inside u_aln_rx               +638
+u_rxc.u_itr    363,912     +435             u_aln_rx                      +867
+u_rxc.u_ilv    32,719      +474             u_aln_rx                      +1,042
+u_csr          3,468       +609             inside u_csr                  +609
+u_enc          88,372      +748             inside u_enc                  +576
+u_aln_tx       453         +1,219           input sys_tx_valid            +1,219
+top glue       15                           reset synchronizer and ties
+total          975,603     +158                                           +576
+=============  ==========  ===============  ============================  ===============
+
+No data pin has negative setup slack in either run. The penable path and
+the path from a control register into u_aln_rx no longer exist, because the
+APB pins reach only the flops of the decode and every control output leaves
+its own flop without a gate on the synchronized reset. The sx_dat netlist
+is that of the RTL before its input valid was copied per bank group, and
+its worst path starts at that flop, which spends 887 ps on its own
+unbuffered output. After repair_design the unit netlists hold 1,012,203
+cells, and the worst path of the linked design is inside u_enc. The
+repaired figures count no wire capacitance, and the nets between units are
+buffered in neither run. The run as mapped took 5 minutes 20 seconds and
+4.0 GB, the repaired run 3 minutes 3 seconds and 4.1 GB. A flat synthesis of sx_top
+(``syn/synth.sh sx_top``) under an address-space cap of 9 GiB was stopped
+by hand after 41 minutes at 4.0 GB, in the OPT_EXPR pass that follows the
+fine technology mapping of ``synth``, before the cell mapping by ABC,
+because the shared machine had run out of memory.
+
 7 Line interface synthesis
 ==========================
 
