@@ -311,8 +311,9 @@ repaired figures count no wire capacitance, and the nets between units are
 buffered in neither run. The run as mapped took 5 minutes 20 seconds and
 4.0 GB, the repaired run 3 minutes 3 seconds and 4.1 GB. The sx_dat RTL
 with the copied input valid was synthesized afterwards by ``syn/synth.sh``
-(429,751 cells, +430 ps as mapped). Its repair and the linked runs on it
-had not finished when this table was written. A flat synthesis of sx_top
+(429,751 cells, +430 ps as mapped). Linked with it and the other netlists
+as mapped, the design keeps +207 ps, at the path from u_rxc.u_itr into
+u_rxc.u_syn. Its repair had not finished when this table was written. A flat synthesis of sx_top
 (``syn/synth.sh sx_top``) under an address-space cap of 9 GiB was stopped
 by hand after 41 minutes at 4.0 GB, in the OPT_EXPR pass that follows the
 fine technology mapping of ``synth``, before the cell mapping by ABC,
