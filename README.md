@@ -87,11 +87,13 @@ Synthesis, timing and layout are summarized below. Their tables, the
 BER curve from 1e-4 to 4e-3 and every other check are in the verification
 and sign-off document.
 
-* Synthesis: every unit meets 1,875 ps as mapped at the slow corner, the
-  worst being sx_dat at +190 ps, and the units link to 981,031 cells and
-  393 macros (`make synth`).
-* Timing: the linked whole design misses 1,875 ps by 815 ps, on a path from
-  the penable input into sx_csr (`make synth`, `syn/sta_top.sh`).
+* Synthesis: every unit meets 1,875 ps as mapped at the slow corner, sx_dat
+  at +429.5 ps and sx_itr at +672.2 ps (`make synth`).
+* Timing: the linked whole design has no negative setup slack on data
+  pins, +207.1 ps as mapped with the sx_dat netlist of this tree, and
+  +575.9 ps on the netlists after repair_design with the sx_dat netlist of
+  its previous change (`make synth`, `syn/sta_top.sh` and
+  `syn/sta_top.sh --repaired`).
 * Layout: sx_aln_tx, sx_csr, sx_aln_rx and twelve leaves passed with every
   net routed, no DRC violation and no negative slack at WC and BC (two of
   them on older RTL), and sx_bdc, most of sx_enc and sx_ilv whole have no
@@ -266,20 +268,20 @@ best figures.
 
 The items below are open. Each is a known gap, not a passing check.
 
-1. Timing of the linked whole design as mapped misses 1,875 ps on two
-   paths: −815 ps from the penable input into sx_csr, through an OR3x1 of
-   the APB decode that spends 1,923 ps on its unbuffered load, and −437 ps
-   from a control register of sx_csr into sx_aln_rx. sx_csr alone meets
-   +633 ps as mapped and passed layout with the same port budgets at +473
-   ps, but neither path is closed in the RTL. sx_dat keeps only +190 ps as
-   mapped. Its worst path starts at the write-defer flag, which gates the
-   256-bit write buffer and the buffer request of all 96 banks and spends
-   829 ps on its own output. The copies of the FIFO write pointer cost
-   sx_itr about 51,000 cells, because every entry decodes its own copy. The
-   figures after repair_design count no wire capacitance.
-2. The whole design has not been synthesized flat. It is timed by linking
-   the unit netlists as mapped (`syn/sta_top.sh`), so it carries the
-   unbuffered nets of each unit and no placement.
+1. The APB decode and the control outputs of sx_csr are now registered
+   (one wait state), which closed the two paths of the linked design that
+   failed before (−815 ps from penable, −437 ps into sx_aln_rx). The
+   repaired linked run used the sx_dat netlist of the previous sx_dat
+   change, because the repair of the final one had not finished. Unit
+   timing assumes ideal drivers at the input ports, and no run buffers the
+   nets between units or counts wire capacitance. The copies of the FIFO
+   write pointer cost sx_itr about 51,000 cells, because every entry
+   decodes its own copy.
+2. The flat synthesis of sx_top was tried once under a 9 GiB cap and
+   stopped by hand after 41 minutes at 4.0 GB, in the expression
+   optimization after fine technology mapping and before ABC, because the
+   shared machine had run out of memory. The whole design is timed by
+   linking the unit netlists.
 3. Layout has passed for sx_aln_tx, sx_csr and sx_aln_rx whole and for
    twelve leaves (physical design document, section 4). sx_dat_bank was
    repeated on the RTL of this tree and passed with the reset timed as a
@@ -303,15 +305,14 @@ The items below are open. Each is a known gap, not a passing check.
    constraints now apply. sx_aln_rx keeps only +1.4 ps of hold slack at BC.
    A unit layout assumes a fifth of the period at each port, and the sum
    across a boundary is checked only by the linked timing run.
-5. The gate-level loop test against the model (`gate-sim`) has not run on
-   the whole netlist. It passed with every unit but sx_itr and sx_dat as
-   netlists (183,666 cells), those two as RTL. The whole netlist of this
-   tree is 980,630 cells, 797,365 of them in sx_itr and sx_dat, and its
-   Verilator build was not tried here, because the partial build took 10
-   minutes and 4.1 GB for a fifth of the cells. The sx_itr and sx_dat
-   netlists have therefore been checked from X only, not against the
-   model. The bound checkers other than sx_top_chk cannot bind to a netlist
-   and are left out of the gate-level build (gate-level simulation
+5. The gate-level loop test against the model (`gate-sim`) has not run
+   with the sx_itr or the sx_dat netlist. It passed with every other unit
+   as a netlist (183,666 cells) on the previous release. The build with
+   the sx_itr netlist was killed for memory after 34 minutes at 5.3 GB on
+   the shared machine, and the one with the sx_dat netlist was not
+   started. The sx_itr and sx_dat netlists have therefore been checked
+   from X only. The bound checkers other than sx_top_chk cannot bind to a
+   netlist and are left out of the gate-level build (gate-level simulation
    datasheet, section 4).
 6. The formal proofs cover the correction FIFO, the flip queue with its
    bank, admission, the syndrome bypass of one sx_syn lane at 32 rows, the
@@ -347,7 +348,10 @@ The items below are open. Each is a known gap, not a passing check.
 9. Coverage counts line points in procedural code only, because Verilator
    places none on continuous assignments, and it runs a subset of the
    top-level tests (RTL coverage datasheet, section 2).
-10. m14 is proved equivalent by eqy at DEC_ENGINES 4 only. m12 was dropped
+10. The mutant table has 28 live rows, not 30: m29 and m30 were dropped
+    when the sx_csr APB decode was rewritten, and no rows have been drawn
+    to replace them yet. m14 is proved equivalent by eqy at DEC_ENGINES 4
+    only. m12 was dropped
     when its line was rewritten. Two ready syndrome sets on one edge cannot
     occur, which is now an assertion (a_one_set_ready), so the set pick for
     that case has no test.
