@@ -251,8 +251,8 @@ The synthesized unit netlists are linked under a structural sx_top by
 the slow corner on data pins, with the port budgets of ``sx.sdc`` at the
 chip pins. The synchronized reset net is cut, because it is unbuffered in
 this netlist and feeds only asynchronous reset pins and pready. The result
-on the netlists of this tree is listed below, per unit instance at its
-endpoints.
+on the netlists of release 1.0 is listed below, per unit instance at its
+endpoints. The netlists of this tree follow after it.
 
 =============  ==========  ==================  ===============================
 Instance       Cells       Worst slack (ps)    Start point of that path

@@ -468,7 +468,13 @@ Input BER   Superframes  Channel bit errors  Residual bit errors  Failed
 6 Synthesis
 ===========
 
-Synthesis was run unit by unit on the RTL of this tree with the scripts
+The figures of this section and of section 7 are those of release 1.0.
+The registered APB decode of sx_csr and the sx_dat changes since then
+were synthesized and linked again, with no negative setup slack as mapped
+(+207 ps) or after repair_design (+576 ps), as section 6 of the physical
+design document lists.
+
+Synthesis was run unit by unit on the RTL of release 1.0 with the scripts
 of ``make synth`` (``syn/synth.sh`` and ``syn/repair.sh`` per unit, then
 ``syn/sta_top.sh``): Yosys with read_slang, ABC mapping to the ASAP7 RVT
 cells at the slow corner, platform macros as black boxes, OpenSTA at

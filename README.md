@@ -234,6 +234,11 @@ best figures.
   unit, reference model and four-lane channel, standalone and sx_top loop
   tests, bound checkers, two proofs, six-clock synthesis, all in CI but
   synthesis.
+* APB transfers of sx_top complete after one wait state, with pready low
+  in the first cycle of the access phase, because the decode of sx_csr is
+  registered. sx_csr drives its control outputs from one register copy per
+  receiving unit, and sx_dat decodes its write-buffer requests a cycle
+  ahead. The linked whole design now has no negative setup slack.
 * Admission of sx_itr is tested at every limit by its own bench, and the
   syndrome-bypass twin is seeded from the accumulation result.
 * A proof of sx_itr at 32 rows with the decoders cut: every write-back
