@@ -10,7 +10,7 @@ cover
 prove_task: mode prove
 cover: mode cover
 cover: depth 24
-timeout 300
+timeout 1200
 
 [engines]
 prove_task: abc pdr

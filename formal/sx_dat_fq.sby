@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 6
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

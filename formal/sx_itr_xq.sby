@@ -8,7 +8,7 @@ prove_task: mode prove
 prove_task: depth 4
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

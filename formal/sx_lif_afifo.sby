@@ -14,7 +14,7 @@ bmc: depth 40
 cover: mode cover
 cover: depth 40
 multiclock on
-timeout 300
+timeout 1200
 
 [engines]
 bmc: smtbmc --keep-going bitwuzla

@@ -10,7 +10,7 @@ bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 1200
 
 [engines]
 bmc: smtbmc --keep-going bitwuzla

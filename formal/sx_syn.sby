@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 10
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

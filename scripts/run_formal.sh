@@ -77,7 +77,7 @@ done
 mkdir -p "${work}"
 
 # A quarter of the jobs, because the proofs share the machine with the rest
-# of make ci and each task has a wall-clock limit of 300 s
+# of make ci and each task has a wall-clock limit of 1,200 s
 cores=${SX_JOBS:-$(nproc)}
 jobs=${FORMAL_JOBS:-$((cores / 4 > 0 ? cores / 4 : 1))}
 start_all=$(date +%s)

@@ -6,8 +6,8 @@
 set -euo pipefail
 
 # Wall-clock limits in seconds, raised only on a loaded machine
-build_timeout=${MUTANTS_BUILD_TIMEOUT:-900}
-run_timeout=${MUTANTS_RUN_TIMEOUT:-300}
+build_timeout=${MUTANTS_BUILD_TIMEOUT:-2400}
+run_timeout=${MUTANTS_RUN_TIMEOUT:-900}
 proof_timeout=${MUTANTS_PROOF_TIMEOUT:-600}
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"

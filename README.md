@@ -383,11 +383,12 @@ The items below are open. Each is a known gap, not a passing check.
     (`taskset -c 0,1`) are unverified. The runs of `make ci` on the shared
     machine did not complete at load averages of 27 to 53
     (verification and sign-off document, section 2.3).
-17. Each proof task has a wall-clock limit of 300 s and each mutant build
-    one of 900 s. On the loaded machine sx_dat_fq prove stopped at 304 s
-    and 305 s, sx_itr_adm prove at 303 s, and the builds of m17, m18 and
-    m33 ran past 900 s, so `formal` and `mutants`, and with them `make ci`,
-    can fail for load alone.
+17. Each proof task has a wall-clock limit of 1,200 s, each mutant build
+    one of 2,400 s and each mutant run one of 900 s. The earlier limits
+    (300 s, 900 s and 300 s) were passed on the loaded machine by sx_dat_fq
+    prove (301 to 305 s), sx_itr_adm prove and the builds of m17, m18 and
+    m33, because every step of `make ci` now shares the machine. A limit
+    reached is still a failure, so `make ci` can fail for load alone.
 18. sx_lif_top is 65,265 cells as mapped, above the 40,000 cells of a whole
     layout, because its five asynchronous FIFOs are flops (33,586 cells).
     It has no layout, its netlist has not run a test or the check from X,
