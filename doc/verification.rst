@@ -371,9 +371,9 @@ The checks below are all in ``make test`` unless stated otherwise.
    * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass,
        sx_dat_dly and the own task of sx_itr at 32 rows proved unbounded at
        the sizes listed in the formal proofs datasheet, every cover reached
-     - every proof of ``make formal`` passed (the own task of sx_itr in
-       31 s); the cross task of sx_itr is undecided and sits in
-       ``make formal-long``, which therefore fails (README known issue 6)
+     - 14 of 14 passed (the own task of sx_itr in 65 s); the cross task
+       of sx_itr is undecided and sits in ``make formal-long``, which
+       therefore fails (README known issue 6)
      - ``formal``, ``formal-long``
    * - sx_lif_afifo with two unrelated clocks at four sizes and the deskew
        lockstep read of sx_lif_dsk, unbounded, covers reached
