@@ -125,8 +125,9 @@ module sx_top_chk #(
   // ---------------------------------------------------------------------------
   // One wait state, so a transfer completes at the second edge of its access
   // phase, and none completes before the end of reset.
+  // Both from the second edge on, as a_outputs_low_in_reset of sx_csr_chk
   a_apb_quiet_before_active :
-  assert property (@(posedge clk) !active |-> !pready && !pslverr);
+  assert property (@(posedge clk) (1'b1 ##1 !active) |-> !pready && !pslverr);
 
   a_apb_wait_first :
   assert property (@(posedge clk) disable iff (!active) access && !$past(access) |-> !pready);
@@ -135,7 +136,7 @@ module sx_top_chk #(
   assert property (@(posedge clk) disable iff (!active) access && !pready |=> pready);
 
   a_apb_ready_in_access :
-  assert property (@(posedge clk) pready |-> access);
+  assert property (@(posedge clk) (1'b1 ##1 pready) |-> access);
 
   a_apb_error_unmapped :
   assert property (@(posedge clk) disable iff (!active)
