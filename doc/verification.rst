@@ -172,8 +172,10 @@ below.
 
 ``make ci`` is meant to finish within 25 minutes on an idle machine with 8
 cores and within 100 minutes on 2 cores, under the CI limit of 120
-minutes. Neither figure has been measured for this flow yet. The runs
-below shared the machine with layouts, synthesis and the builds of other
+minutes. From a clean clone with an empty HOME, ``.ci/run`` on this tree
+took 1,590 s (26 minutes 30 seconds) on 8 cores of an otherwise idle
+machine, every step passing. The time on 2 cores has not been measured.
+The runs below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
 completed every step. The previous flow, with four compile jobs per build, eight
 builds at a time and the proofs, coverage and mutants one after the other,

@@ -169,11 +169,12 @@ coverage) and `mutants` (the mutant table). The line interface joins
 `lint`, `elab`, `test` and `formal` with `lint-lif`, `elab-lif`, `test-lif`
 and the proofs of `formal-lif`. All six steps start at once
 and share one jobserver of one job per core, at most one per 2 GB of
-memory, which `.ci/run` passes to make as `-j` and `SX_JOBS`. The CI time
-of this flow on an idle machine has not been measured yet: its `make ci`
-runs here shared the machine with layouts and other builds at a load
-average of 27 to 53 and did not complete. The previous flow took 37 minutes
-on 8 idle cores. The step times are in the verification and sign-off
+memory, which `.ci/run` passes to make as `-j` and `SX_JOBS`. From a clean
+clone with an empty HOME, `.ci/run` on this tree took 26 minutes 30
+seconds on 8 cores of an otherwise idle machine, with 58 line interface
+tests, 21 proofs, coverage of 99.78 % of lines and 100 % of branches, and
+28 live mutant rows (27 killed, m14 equivalent). It has not been measured
+on 2 cores. The step times are in the verification and sign-off
 document, section 2. The tools are Verilator 5.052 with verilator_coverage, Yosys
 with read_slang, SymbiYosys with bitwuzla and abc, eqy, slang, Icarus
 Verilog, gcc and Python 3.
@@ -378,10 +379,10 @@ The items below are open. Each is a known gap, not a passing check.
     flow's buffer limit (item 3). Their Liberty does not state the read of
     a word written at the same edge, which the models and the wrapper test
     take as the old word.
-16. The CI time of this flow has not been measured on an idle machine, so
-    the aims of 25 minutes on 8 cores and under 100 minutes on 2 cores
-    (`taskset -c 0,1`) are unverified. The runs of `make ci` on the shared
-    machine did not complete at load averages of 27 to 53
+16. `.ci/run` took 26 minutes 30 seconds on 8 idle cores, above the aim of
+    25 minutes, and its time on 2 cores (`taskset -c 0,1`, under 100
+    minutes aimed) has not been measured. The runs of `make ci` on the
+    shared machine did not complete at load averages of 27 to 53
     (verification and sign-off document, section 2.3).
 17. Each proof task has a wall-clock limit of 1,200 s, each mutant build
     one of 2,400 s and each mutant run one of 900 s. The earlier limits
