@@ -218,14 +218,12 @@ clocks.
 
 ## Release
 
-This tree is release 1.0, tagged `v1.0`. Every feature of the requirements
-is in, no data corruption or hang is known, and `make ci` (lint, elab,
-test, formal, coverage and mutants) passes. The sign-off steps outside CI
-are not all met: the linked whole design misses 1,875 ps as mapped on two
-sx_csr paths, layout has not passed for sx_bdc, most of sx_enc and parts
-of sx_ilv, and the gate-level loop test against the model has run with
-every unit but sx_itr and sx_dat as netlists, not on the whole netlist. These and every other gap are listed below with their
-best figures.
+The last release is 1.0, tagged `v1.0`. This tree adds the line interface
+and the sign-off work listed under "Since 1.0", and is not a release: the
+layouts, the gate-level runs with the sx_itr and sx_dat netlists and the
+line interface's coverage, mutants and layout are still open. `make ci`
+(lint, elab, test, formal, coverage and mutants, for both tops) passes.
+Every gap is listed below with its best figure.
 
 ## Changelog
 
