@@ -2,7 +2,7 @@
 # =============================================================================
 # check.py : layout sign-off table from the flow reports
 # =============================================================================
-"""usage: syn/pnr/check.py UNIT ...
+"""usage: syn/pnr/check.py UNIT ...   (lif stands for the line interface units)
 
 Fails when a report is missing, a line does not parse, a net is unrouted,
 the router left a violation, or a slack is negative at WC or BC.
@@ -135,7 +135,26 @@ def check_unit(unit):
     return row, failures
 
 
-def main(units):
+def expand(names):
+    units = []
+    for name in names:
+        if name != "lif":
+            units.append(name)
+            continue
+        listing = read_text(ROOT / "syn" / "pnr" / "units.mk")
+        found = re.search(r"^SX_LIF_UNITS\s*:=\s*(.+)$", listing, re.MULTILINE)
+        if not found:
+            raise ReportError("units.mk has no SX_LIF_UNITS")
+        units.extend(found.group(1).split())
+    return units
+
+
+def main(names):
+    try:
+        units = expand(names)
+    except ReportError as error:
+        print(f"check: {error}", file=sys.stderr)
+        return 1
     if not units:
         print("check: no unit given", file=sys.stderr)
         return 1

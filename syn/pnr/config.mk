@@ -19,7 +19,7 @@ export DESIGN_NICKNAME      = $(PNR_UNIT)
 export VERILOG_FILES        = $(addprefix $(SX_ROOT)/rtl/,$($(PNR_UNIT)_FILES))
 export VERILOG_INCLUDE_DIRS = $(SX_ROOT)/rtl/include $(SX_ROOT)/rtl/tables
 export VERILOG_TOP_PARAMS   = $($(PNR_UNIT)_PARAMS)
-export SDC_FILE             = $(SX_ROOT)/syn/pnr/sx.sdc
+export SDC_FILE             = $(SX_ROOT)/syn/pnr/$(or $($(PNR_UNIT)_SDC),sx.sdc)
 
 # -----------------------------------------------------------------------------
 # Synthesis

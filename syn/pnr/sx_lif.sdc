@@ -5,17 +5,34 @@
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
+# The file serves sx_lif_top and each of its units laid out alone. A clock
+# is created only when its port exists, and sx_lif_rxq names the clock of
+# its one lane rxq_lane_clk.
 set lif_core_period 1875
 set lif_lane_period 2289
 set lif_lanes       4
 
-create_clock -name clk -period $lif_core_period [get_ports clk]
+set lif_clock_ports [list clk clk $lif_core_period]
 for {set lane 0} {$lane < $lif_lanes} {incr lane} {
-  create_clock -name rx_lane_clk$lane -period $lif_lane_period [get_ports "rx_lane_clk\[$lane\]"]
+  lappend lif_clock_ports rx_lane_clk$lane "rx_lane_clk\[$lane\]" $lif_lane_period
 }
-create_clock -name tx_lane_clk -period $lif_lane_period [get_ports tx_lane_clk]
+lappend lif_clock_ports rx_lane_clk rxq_lane_clk $lif_lane_period
+lappend lif_clock_ports tx_lane_clk tx_lane_clk  $lif_lane_period
 
-set lif_clocks {clk rx_lane_clk0 rx_lane_clk1 rx_lane_clk2 rx_lane_clk3 tx_lane_clk}
+set lif_clocks {}
+set lif_clock_port_names {}
+foreach {name port period} $lif_clock_ports {
+  set found [get_ports -quiet $port]
+  if {[llength $found] == 0} {
+    continue
+  }
+  create_clock -name $name -period $period $found
+  lappend lif_clocks $name
+  lappend lif_clock_port_names [get_full_name $found]
+}
+if {[llength $lif_clocks] == 0} {
+  error "sx_lif.sdc: no clock port found"
+}
 
 # -----------------------------------------------------------------------------
 # Asynchronous domains
@@ -24,11 +41,13 @@ set lif_clocks {clk rx_lane_clk0 rx_lane_clk1 rx_lane_clk2 rx_lane_clk3 tx_lane_
 # because OpenSTA drops a max delay on a path between asynchronous groups.
 # A crossing left without a max delay below is then timed against the
 # nearest pair of edges and shows up as a violation.
-set lif_groups {}
-foreach name $lif_clocks {
-  lappend lif_groups -group [get_clocks $name]
+if {[llength $lif_clocks] > 1} {
+  set lif_groups {}
+  foreach name $lif_clocks {
+    lappend lif_groups -group [get_clocks $name]
+  }
+  set_clock_groups -name lif_async -asynchronous -allow_paths {*}$lif_groups
 }
-set_clock_groups -name lif_async -asynchronous -allow_paths {*}$lif_groups
 
 # Hold between unrelated edges has no meaning
 foreach from $lif_clocks {
@@ -68,15 +87,20 @@ set lif_sync_nets [get_nets -quiet -hierarchical {
 }]
 set lif_data_nets [get_nets -quiet -hierarchical *u_fifo.g_slice*.g_entry*.word_q*]
 
-if {[llength $lif_sync_nets] == 0 || [llength $lif_data_nets] == 0} {
+# A design with more than one clock must hold both kinds of crossing.
+if {[llength $lif_clocks] > 1 && ([llength $lif_sync_nets] == 0 || [llength $lif_data_nets] == 0)} {
   error "sx_lif.sdc: crossing nets not found in the netlist"
 }
 
 # The crossings pass through the drivers of these nets. OpenSTA 3.1 crashes
 # on a -through list of nets combined with -from and -to clocks, so the
 # driver pins are given instead.
-set lif_sync_pins [get_pins -of_objects $lif_sync_nets -filter "direction == output"]
-set lif_data_pins [get_pins -of_objects $lif_data_nets -filter "direction == output"]
+set lif_sync_pins {}
+set lif_data_pins {}
+if {[llength $lif_clocks] > 1} {
+  set lif_sync_pins [get_pins -of_objects $lif_sync_nets -filter "direction == output"]
+  set lif_data_pins [get_pins -of_objects $lif_data_nets -filter "direction == output"]
+}
 
 proc lif_period {name} {
   return [get_property [get_clocks $name] period]
@@ -134,30 +158,69 @@ proc lif_ports {name inputs outputs} {
   }
 }
 
-# Core ports, rst_n included
-lif_ports clk \
-    [get_ports {rst_n tx_data* tx_valid psel penable pwrite paddr* pwdata*}] \
-    [get_ports {rx_data* rx_valid rx_sof tx_req prdata* pready pslverr}]
-
-# Receive lanes
+# Lane ports, by clock. The ports of one lane clock are given as lists of
+# names, because a bus of the top is split between the lanes.
+set lif_lane_inputs {}
+set lif_lane_outputs {}
 for {set lane 0} {$lane < $lif_lanes} {incr lane} {
-  set first [expr {64 * $lane}]
-  set lane_inputs [list [get_ports "rx_lane_rst_n\[$lane\]"]]
-  for {set bit $first} {$bit < $first + 64} {incr bit} {
-    lappend lane_inputs [get_ports "rx_lane_data\[$bit\]"]
+  set names [list "rx_lane_rst_n\[$lane\]"]
+  for {set bit [expr {64 * $lane}]} {$bit < 64 * ($lane + 1)} {incr bit} {
+    lappend names "rx_lane_data\[$bit\]"
   }
-  lif_ports rx_lane_clk$lane $lane_inputs {}
+  lappend lif_lane_inputs rx_lane_clk$lane $names
+  lappend lif_lane_outputs rx_lane_clk$lane {}
+}
+lappend lif_lane_inputs rx_lane_clk {rxq_lane_rst_n rxq_lane_data*}
+lappend lif_lane_outputs rx_lane_clk {}
+lappend lif_lane_inputs tx_lane_clk {tx_lane_rst_n}
+lappend lif_lane_outputs tx_lane_clk {tx_lane_data*}
+
+set lif_lane_port_names {}
+foreach {name input_names} $lif_lane_inputs {name_out output_names} $lif_lane_outputs {
+  if {[lsearch -exact $lif_clocks $name] < 0} {
+    continue
+  }
+  set inputs [get_ports -quiet $input_names]
+  set outputs [get_ports -quiet $output_names]
+  if {[llength $inputs] == 0} {
+    error "sx_lif.sdc: no input port of $name"
+  }
+  lif_ports $name $inputs $outputs
+  foreach port [concat $inputs $outputs] {
+    lappend lif_lane_port_names [get_full_name $port]
+  }
 }
 
-# Transmit lane
-lif_ports tx_lane_clk [get_ports tx_lane_rst_n] [get_ports tx_lane_data*]
+# Core ports: every other port, rst_n included
+set lif_core_inputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $lif_clock_port_names $name] < 0 && [lsearch -exact $lif_lane_port_names $name] < 0} {
+    lappend lif_core_inputs $port
+  }
+}
+set lif_core_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $lif_lane_port_names [get_full_name $port]] < 0} {
+    lappend lif_core_outputs $port
+  }
+}
+lif_ports clk $lif_core_inputs $lif_core_outputs
 
-# Each reset port also releases a synchronizer on other clocks
-set lif_reset_homes [list rst_n clk tx_lane_rst_n tx_lane_clk]
-for {set lane 0} {$lane < $lif_lanes} {incr lane} {
-  lappend lif_reset_homes "rx_lane_rst_n\[$lane\]" rx_lane_clk$lane
+# Each reset port of the top also releases a synchronizer on other clocks.
+# A unit receives its resets already synchronized, so a reset port of a unit
+# that reached another domain would show as a violation.
+set lif_reset_homes {}
+if {[current_design] eq "sx_lif_top"} {
+  set lif_reset_homes [list rst_n clk tx_lane_rst_n tx_lane_clk]
+  for {set lane 0} {$lane < $lif_lanes} {incr lane} {
+    lappend lif_reset_homes "rx_lane_rst_n\[$lane\]" rx_lane_clk$lane
+  }
 }
 foreach {port home} $lif_reset_homes {
+  if {[llength [get_ports -quiet $port]] == 0 || [lsearch -exact $lif_clocks $home] < 0} {
+    continue
+  }
   foreach to $lif_clocks {
     if {$to ne $home} {
       set_max_delay [lif_period $to] -ignore_clock_latency \

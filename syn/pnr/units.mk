@@ -4,7 +4,8 @@
 # Each unit names its top module, its files below rtl/, its top parameters
 # and its core utilization in percent. ROM_BITS raises the synthesis limit
 # on inferred read-only memories. BUFFER_PERCENT raises the buffer limit
-# of timing repair from the default of 20 % of the instance count.
+# of timing repair from the default of 20 % of the instance count. SDC
+# names a constraint file in syn/pnr other than sx.sdc.
 
 # -----------------------------------------------------------------------------
 # Whole units
@@ -111,3 +112,42 @@ sx_enc_buf_UTIL   := 30
 sx_enc_solve_TOP   := sx_enc_solve
 sx_enc_solve_FILES := sx_enc_solve.v
 sx_enc_solve_UTIL  := 40
+
+# -----------------------------------------------------------------------------
+# Line interface units
+# -----------------------------------------------------------------------------
+# sx_lif_top is above the size of a whole layout, so its units are laid out
+# alone with sx_lif.sdc, which creates the clocks of the ports each unit has.
+# The name lif stands for all six in PNR_UNITS and in check.py.
+SX_LIF_UNITS := sx_lif_rxq sx_lif_lane sx_lif_dsk sx_lif_rxm sx_lif_tx sx_lif_csr
+
+sx_lif_rxq_TOP    := sx_lif_rxq
+sx_lif_rxq_FILES  := sx_lif_rxq.v sx_lif_afifo.v sx_sync.v
+sx_lif_rxq_SDC    := sx_lif.sdc
+sx_lif_rxq_UTIL   := 40
+
+sx_lif_lane_TOP   := sx_lif_lane
+sx_lif_lane_FILES := sx_lif_lane.v sx_lif_lane_srch.v
+sx_lif_lane_SDC   := sx_lif.sdc
+sx_lif_lane_UTIL  := 40
+
+sx_lif_dsk_TOP    := sx_lif_dsk
+sx_lif_dsk_FILES  := sx_lif_dsk.v sx_ram_2p.v
+sx_lif_dsk_SDC    := sx_lif.sdc
+sx_lif_dsk_UTIL   := 30
+
+sx_lif_rxm_TOP    := sx_lif_rxm
+sx_lif_rxm_FILES  := sx_lif_rxm.v
+sx_lif_rxm_SDC    := sx_lif.sdc
+sx_lif_rxm_UTIL   := 40
+
+sx_lif_tx_TOP     := sx_lif_tx
+sx_lif_tx_FILES   := sx_lif_tx.v sx_lif_afifo.v sx_lif_tx_frm.v sx_lif_tx_lane.v sx_lif_tx_req.v \
+                     sx_sync.v
+sx_lif_tx_SDC     := sx_lif.sdc
+sx_lif_tx_UTIL    := 40
+
+sx_lif_csr_TOP    := sx_lif_csr
+sx_lif_csr_FILES  := sx_lif_csr.v sx_csr_cnt.v
+sx_lif_csr_SDC    := sx_lif.sdc
+sx_lif_csr_UTIL   := 40
