@@ -13,6 +13,7 @@ GATE_UNITS     ?= $(GATE_ALL_UNITS)
 GATE_GROUPS    ?= sx_csr+sx_aln_rx+sx_aln_tx sx_itr+sx_syn sx_enc sx_ilv+sx_dat
 
 .PHONY: gate gate-netlist gate-sim gate-xprop gate-xprop-groups gate-xprop-rtl
+.PHONY: gate-lif-sim gate-lif-xprop gate-lif-xprop-rtl
 
 gate-netlist:
 	bash $(GATE_ROOT)/syn/gate_netlist.sh
@@ -42,3 +43,22 @@ gate:
 	$(MAKE) --no-print-directory gate-netlist
 	$(MAKE) --no-print-directory gate-xprop
 	$(MAKE) --no-print-directory gate-sim
+
+# -----------------------------------------------------------------------------
+# Line interface
+# -----------------------------------------------------------------------------
+# Both run on the flat netlist of make synth-lif and fail when it is older
+# than the RTL. GATE_LIF_TEST names the test-lif case (loop by default).
+gate-lif-sim:
+	bash $(GATE_ROOT)/dv/gate/gate_lif.sh sim
+
+gate-lif-xprop:
+	bash $(GATE_ROOT)/dv/gate/gate_lif.sh xprop
+
+gate-lif-xprop-rtl:
+	@mkdir -p $(GATE_ROOT)/build/gate/lif_xprop_rtl
+	iverilog -g2005 -I$(GATE_ROOT)/rtl/include -I$(GATE_ROOT)/rtl/tables \
+	  -o $(GATE_ROOT)/build/gate/lif_xprop_rtl/tb.vvp $(LIF_RTL) $(RAM_MODELS) \
+	  $(GATE_ROOT)/dv/gate/sx_lif_gate_xprop_tb.v
+	vvp -n $(GATE_ROOT)/build/gate/lif_xprop_rtl/tb.vvp | tee $(GATE_ROOT)/build/gate/lif_xprop_rtl/run.log
+	@grep -q '^1 passed, 0 failed' $(GATE_ROOT)/build/gate/lif_xprop_rtl/run.log
