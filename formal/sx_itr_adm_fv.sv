@@ -1,5 +1,5 @@
 // =============================================================================
-// sx_itr_adm_fv.sv : admission limits, room and deadline proof
+// sx_itr_adm_fv.sv : admission push limits and room proof
 // =============================================================================
 
 module sx_itr_adm_fv #(
@@ -11,7 +11,6 @@ module sx_itr_adm_fv #(
     input logic [    LANES*4-1:0] adm_in_bank,
     input logic [    LANES*5-1:0] adm_in_queue,
     input logic [LANES*PAY_W-1:0] adm_in_pay,
-    input logic [            8:0] adm_left,
     input logic [       16*5-1:0] xq_count,
     input logic [       32*4-1:0] dat_fq_level
 );
@@ -19,14 +18,7 @@ module sx_itr_adm_fv #(
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // verilog_format: off
   localparam RANK_W = 5;
-  // A cross update is readable six cycles plus its place after admission. A
-  // flip lands by edge n + 4 + 2(L + k), where n is its push edge one cycle
-  // after admission.
-  localparam XQ_APPLY = 6;
-  localparam FQ_LAND  = 5;
-  // verilog_format: on
 
   // ===========================================================================
   // Reset and design
@@ -53,7 +45,6 @@ module sx_itr_adm_fv #(
       .adm_in_bank  (adm_in_bank),
       .adm_in_queue (adm_in_queue),
       .adm_in_pay   (adm_in_pay),
-      .adm_left     (adm_left),
       .xq_count     (xq_count),
       .dat_fq_level (dat_fq_level),
       .adm_out_valid(adm_out_valid),
@@ -86,8 +77,8 @@ module sx_itr_adm_fv #(
   // Reference pipeline
   // ===========================================================================
 
-  // Requests, occupancies and time left as the admission stage saw them, and
-  // the decisions one cycle later
+  // Requests and occupancies as the admission stage saw them, and the
+  // decisions one cycle later
   logic [      LANES-1:0] valid_rk_q;
   logic [    LANES*4-1:0] bank_rk_q;
   logic [    LANES*5-1:0] queue_rk_q;
@@ -96,7 +87,6 @@ module sx_itr_adm_fv #(
   logic [    LANES*4-1:0] bank_ad_q;
   logic [    LANES*5-1:0] queue_ad_q;
   logic [LANES*PAY_W-1:0] pay_ad_q;
-  logic [            8:0] left_ad_q;
   logic [       16*5-1:0] xq_count_ad_q;
   logic [       32*4-1:0] fq_level_ad_q;
   logic [            4:0] refused_q;
@@ -115,7 +105,6 @@ module sx_itr_adm_fv #(
     bank_ad_q     <= bank_rk_q;
     queue_ad_q    <= queue_rk_q;
     pay_ad_q      <= pay_rk_q;
-    left_ad_q     <= adm_left;
     xq_count_ad_q <= xq_count;
     fq_level_ad_q <= dat_fq_level;
   end
@@ -124,9 +113,16 @@ module sx_itr_adm_fv #(
   // Properties
   // ===========================================================================
 
+  // Offers on the last admitting and first refusing value of a room limit
+  reg xq_room_admitted;
+  reg xq_room_refused;
+  reg fq_room_admitted;
+  reg fq_room_refused;
+
   // Every admitted lane is checked against the occupancy the admission stage
-  // saw, which the queue proofs assume, and against the time left. Sums are
-  // taken as integers, so no field width can wrap them.
+  // saw, which the queue proofs assume, and every requested lane is admitted
+  // exactly when the rule admits it. Sums are taken as integers, so no field
+  // width can wrap them.
   always @* begin : p_admitted
     integer i;
     integer j;
@@ -136,8 +132,17 @@ module sx_itr_adm_fv #(
     integer bank_admitted;
     integer count;
     integer level;
-    integer left;
+    integer xq_place;
+    integer fq_place;
+    reg     push_ok;
+    reg     xq_room;
+    reg     fq_room;
+    reg     rule;
 
+    xq_room_admitted = 1'b0;
+    xq_room_refused  = 1'b0;
+    fq_room_admitted = 1'b0;
+    fq_room_refused  = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
       bank_rank      = 0;
       queue_rank     = 0;
@@ -157,12 +162,31 @@ module sx_itr_adm_fv #(
           bank_admitted = bank_admitted + 1;
         end
       end
-      count = xq_count_ad_q[5*bank_ad_q[4*i+:4]+:5];
-      level = fq_level_ad_q[4*queue_ad_q[5*i+:5]+:4];
-      left  = left_ad_q;
+      count    = xq_count_ad_q[5*bank_ad_q[4*i+:4]+:5];
+      level    = fq_level_ad_q[4*queue_ad_q[5*i+:5]+:4];
+      xq_place = count + SX_XQ_PUSH_MAX + bank_rank;
+      fq_place = level + SX_FQ_PUSH_MAX + queue_rank;
+      push_ok  = valid_ad_q[i] && bank_rank < SX_XQ_PUSH_MAX && queue_rank < SX_FQ_PUSH_MAX;
+      xq_room  = xq_place < SX_XQ_DEPTH;
+      fq_room  = fq_place < SX_FQ_DEPTH;
+      rule     = push_ok && xq_room && fq_room;
+
+      if (push_ok && fq_room && xq_place == SX_XQ_DEPTH - 1 && adm_out_valid[i]) begin
+        xq_room_admitted = 1'b1;
+      end
+      if (push_ok && fq_room && xq_place == SX_XQ_DEPTH && !adm_out_valid[i]) begin
+        xq_room_refused = 1'b1;
+      end
+      if (push_ok && xq_room && fq_place == SX_FQ_DEPTH - 1 && adm_out_valid[i]) begin
+        fq_room_admitted = 1'b1;
+      end
+      if (push_ok && xq_room && fq_place == SX_FQ_DEPTH && !adm_out_valid[i]) begin
+        fq_room_refused = 1'b1;
+      end
 
       if (rst_n) begin
         assert (!adm_out_valid[i] || valid_ad_q[i]);
+        assert (!valid_ad_q[i] || adm_out_valid[i] == rule);
         if (adm_out_valid[i]) begin
           // Pass-through and rank
           assert (adm_out_bank[4*i+:4] == bank_ad_q[4*i+:4]);
@@ -177,10 +201,6 @@ module sx_itr_adm_fv #(
           // Room in the bank FIFO and the flip queue
           assert (count + SX_XQ_PUSH_MAX + bank_rank < SX_XQ_DEPTH);
           assert (level + SX_FQ_PUSH_MAX + queue_admitted < SX_FQ_DEPTH);
-
-          // Deadline of the half-iteration
-          assert (count + SX_XQ_PUSH_MAX + bank_rank + XQ_APPLY <= left);
-          assert (FQ_LAND + SX_FLIP_CYCLES * (level + SX_FQ_PUSH_MAX + queue_rank) < left);
         end
       end
     end
@@ -202,6 +222,10 @@ module sx_itr_adm_fv #(
       a_drop_count : assert (adm_drop_cnt == refused_q);
       c_full_bank : cover (adm_out_valid == {LANES{1'b1}});
       c_refused : cover (adm_out_valid != valid_ad_q && adm_out_valid != 0);
+      c_xq_room_admitted : cover (xq_room_admitted);
+      c_xq_room_refused : cover (xq_room_refused);
+      c_fq_room_admitted : cover (fq_room_admitted);
+      c_fq_room_refused : cover (fq_room_refused);
     end
   end
 

@@ -80,8 +80,20 @@ module sx_itr #(
   localparam ITR_D_MAX       = SX_DAT_WORDS - 3 * ITR_PAIR_SKIP - SX_DAT_PAIR_WORDS;
   // verilog_format: on
 
-  // Read to admission: request, read latency, engine input, engine, map, rank
-  localparam ITR_PIPE = 1 + SX_SYN_RD_LAT + 1 + SX_BDC_LAT + 2 + 1 + 1;
+  // Read step to the rank stage: request, read latency, engine input, engine,
+  // map and rank. Admission decides there on the occupancies of that cycle.
+  // verilog_format: off
+  localparam ITR_RANK_LAT   = 1 + SX_SYN_RD_LAT + 1 + SX_BDC_LAT + 2 + 1;
+  localparam ITR_PIPE       = ITR_RANK_LAT + 1;
+  // verilog_format: on
+
+  // Cycles left in the half-iteration when the last read step is decided.
+  // Admission has no time check, so both landing bounds must fit in it.
+  // verilog_format: off
+  localparam ITR_OFFER_LEFT = SX_HALF - (ITR_READ_STEPS - 1) - ITR_RANK_LAT;
+  localparam ITR_ADM_LATE   = (ITR_OFFER_LEFT < SX_XQ_LAND_MAX) ||
+      (ITR_OFFER_LEFT < SX_FQ_LAND_MAX);
+  // verilog_format: on
 
   // ===========================================================================
   // Elaboration check
@@ -91,13 +103,14 @@ module sx_itr #(
   localparam ITR_ILLEGAL = (ROWS < SX_SBLK_ROWS) || (ROWS > SX_ROWS) ||
       (ROWS != (1 << $clog2(ROWS))) || (DEC_ENGINES < 2) || (DEC_ENGINES > 8) || (ITERATIONS < 2) ||
       (ITERATIONS > 6) || (ITR_SCHED > SX_SCHED_BUDGET) || (SX_D < ITR_D_MIN) ||
-      (SX_D > ITR_D_MAX) || (ITR_PIPE + 8 + ITR_READ_STEPS - ITR_READ_CYCLES > SX_HALF_DRAIN);
+      (SX_D > ITR_D_MAX) || (ITR_PIPE + 8 + ITR_READ_STEPS - ITR_READ_CYCLES > SX_HALF_DRAIN) ||
+      ITR_ADM_LATE;
   // verilog_format: on
 
   generate
     if (ITR_ILLEGAL) begin : g_illegal
 `ifdef VERILATOR
-      initial $error("sx_itr: illegal ITERATIONS/DEC_ENGINES pair, ROWS or SX_D");
+      initial $error("sx_itr: illegal ITERATIONS/DEC_ENGINES pair, ROWS, SX_D or landing margin");
 `endif
       sx_itr_illegal_parameter_pair u_illegal ();
     end
@@ -112,7 +125,6 @@ module sx_itr #(
   wire       sched_code;
   wire       sched_rd_valid;
   wire [8:0] sched_rd_row;
-  wire [8:0] sched_left;
   wire       sched_scan_valid;
   wire [4:0] sched_scan_step;
   wire       sched_scan_end;
@@ -146,7 +158,6 @@ module sx_itr #(
       .sched_code      (sched_code),
       .sched_rd_valid  (sched_rd_valid),
       .sched_rd_row    (sched_rd_row),
-      .sched_left      (sched_left),
       .sched_scan_valid(sched_scan_valid),
       .sched_scan_step (sched_scan_step),
       .sched_scan_end  (sched_scan_end),
@@ -427,7 +438,6 @@ module sx_itr #(
       .adm_in_bank  (map_bank),
       .adm_in_queue (map_queue),
       .adm_in_pay   (adm_in_pay),
-      .adm_left     (sched_left),
       .xq_count     (xq_count),
       .dat_fq_level (dat_fq_level),
       .adm_out_valid(adm_valid),

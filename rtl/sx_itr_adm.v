@@ -12,7 +12,6 @@ module sx_itr_adm #(
     input  wire [    LANES*4-1:0] adm_in_bank,
     input  wire [    LANES*5-1:0] adm_in_queue,
     input  wire [LANES*PAY_W-1:0] adm_in_pay,
-    input  wire [            8:0] adm_left,
     input  wire [       16*5-1:0] xq_count,
     input  wire [       32*4-1:0] dat_fq_level,
     output wire [      LANES-1:0] adm_out_valid,
@@ -30,15 +29,6 @@ module sx_itr_adm #(
   // verilog_format: off
   localparam RANK_W = 5;
   localparam POS_W  = 7;
-  localparam LEFT_W = 10;
-  // verilog_format: on
-
-  // A bank entry at position p is applied p + 3 cycles after admission and read
-  // back three cycles later. A flip is sampled by sx_dat a cycle after admission
-  // and must land one edge before the next half-iteration starts.
-  // verilog_format: off
-  localparam XQ_SLACK = 6;
-  localparam FQ_SLACK = SX_FLIP_LAT + 2;
   // verilog_format: on
 
   // ===========================================================================
@@ -95,13 +85,15 @@ module sx_itr_adm #(
 
   // Occupancies are a cycle old, so each check keeps a reserve of one cycle of
   // pushes. Positions are upper bounds and every refusal is conservative.
-  reg [ LANES-1:0] admit_rk;
-  reg [ LANES-1:0] refuse_rk;
-  reg [ POS_W-1:0] xq_pos;
-  reg [ POS_W-1:0] fq_pos;
-  reg [LEFT_W-1:0] fq_land;
-  reg              xq_ok;
-  reg              fq_ok;
+  // There is no check against the time left in the half-iteration. sx_itr
+  // stops elaboration when a correction admitted at the last read step could
+  // land after the end of its half-iteration.
+  reg [LANES-1:0] admit_rk;
+  reg [LANES-1:0] refuse_rk;
+  reg [POS_W-1:0] xq_pos;
+  reg [POS_W-1:0] fq_pos;
+  reg             xq_ok;
+  reg             fq_ok;
 
   always @* begin : p_admit
     integer i;
@@ -113,12 +105,10 @@ module sx_itr_adm #(
           {2'd0, bank_rank_rk[RANK_W*i+:RANK_W]};
       fq_pos = {3'd0, dat_fq_level[4*queue_rk[5*i+:5]+:4]} + SX_FQ_PUSH_MAX[POS_W-1:0] +
           {2'd0, queue_rank_rk[RANK_W*i+:RANK_W]};
-      fq_land = FQ_SLACK[LEFT_W-1:0] + SX_FLIP_CYCLES[LEFT_W-1:0] * fq_pos;
       xq_ok = (bank_rank_rk[RANK_W*i+:RANK_W] < SX_XQ_PUSH_MAX[RANK_W-1:0]) &&
-          (xq_pos < SX_XQ_DEPTH[POS_W-1:0]) &&
-          ({3'd0, xq_pos} + XQ_SLACK[LEFT_W-1:0] <= {1'b0, adm_left});
+          (xq_pos < SX_XQ_DEPTH[POS_W-1:0]);
       fq_ok = (queue_rank_rk[RANK_W*i+:RANK_W] < SX_FQ_PUSH_MAX[RANK_W-1:0]) &&
-          (fq_pos < SX_FQ_DEPTH[POS_W-1:0]) && (fq_land <= {1'b0, adm_left});
+          (fq_pos < SX_FQ_DEPTH[POS_W-1:0]);
       admit_rk[i] = valid_rk[i] && xq_ok && fq_ok;
       refuse_rk[i] = valid_rk[i] && !(xq_ok && fq_ok);
     end

@@ -24,7 +24,6 @@ module sx_itr_sched #(
     output wire       sched_code,
     output wire       sched_rd_valid,
     output wire [8:0] sched_rd_row,
-    output wire [8:0] sched_left,
     output wire       sched_scan_valid,
     output wire [4:0] sched_scan_step,
     output wire       sched_scan_end,
@@ -334,7 +333,6 @@ module sx_itr_sched #(
   reg                   scan_run_q;
   reg  [HALF_IDX_W-1:0] skip_left_q;
   reg  [ITR_STEP_W-1:0] step_q;
-  reg  [           8:0] left_q;
   reg  [           7:0] row_q;
   reg                   block_q;
   reg                   run_set_q;
@@ -363,7 +361,6 @@ module sx_itr_sched #(
       scan_run_q    <= 1'b0;
       skip_left_q   <= {HALF_IDX_W{1'b0}};
       step_q        <= {ITR_STEP_W{1'b0}};
-      left_q        <= 9'd0;
       row_q         <= 8'd0;
       block_q       <= 1'b0;
       run_set_q     <= 1'b0;
@@ -389,7 +386,6 @@ module sx_itr_sched #(
             scan_run_q    <= start_scan_q;
             skip_left_q   <= start_skips;
             step_q        <= {ITR_STEP_W{1'b0}};
-            left_q        <= SX_HALF[8:0];
             row_q         <= 8'd0;
             block_q       <= 1'b0;
             run_set_q     <= start_set_q;
@@ -417,14 +413,12 @@ module sx_itr_sched #(
         // so one block per cycle would load only half of the flip queues.
         ST_HALF: begin
           step_q  <= step_q + 1'b1;
-          left_q  <= left_q - 1'b1;
           block_q <= !block_q;
           if (block_q) begin
             row_q <= row_q + DEC_ENGINES[7:0];
           end
           if (half_end) begin
             step_q        <= {ITR_STEP_W{1'b0}};
-            left_q        <= SX_HALF[8:0];
             row_q         <= 8'd0;
             block_q       <= 1'b0;
             half_q        <= half_q + 1'b1;
@@ -460,7 +454,6 @@ module sx_itr_sched #(
   assign sched_code       = half_q[0];
   assign sched_rd_valid   = (state_q == ST_HALF) && (step_q < ITR_READ_STEPS[ITR_STEP_W-1:0]);
   assign sched_rd_row     = block_row;
-  assign sched_left       = left_q;
   assign sched_scan_valid = (state_q == ST_SCAN) && (step_q < ITR_SCAN_READS[ITR_STEP_W-1:0]);
   assign sched_scan_step  = step_q[4:0];
   assign sched_scan_end   = scan_end_q;

@@ -1,5 +1,5 @@
 // =============================================================================
-// sx_itr_adm_chk.sv : admission rank, room and deadline per lane
+// sx_itr_adm_chk.sv : admission rank, push limits and room per lane
 // =============================================================================
 
 module sx_itr_adm_chk #(
@@ -12,7 +12,6 @@ module sx_itr_adm_chk #(
     input logic [    LANES*4-1:0] adm_in_bank,
     input logic [    LANES*5-1:0] adm_in_queue,
     input logic [LANES*PAY_W-1:0] adm_in_pay,
-    input logic [            8:0] adm_left,
     input logic [       16*5-1:0] xq_count,
     input logic [       32*4-1:0] dat_fq_level,
     input logic [      LANES-1:0] adm_out_valid,
@@ -25,21 +24,16 @@ module sx_itr_adm_chk #(
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // verilog_format: off
-  localparam int RANK_W   = 5;
-  // A cross update is readable six cycles plus its place after admission:
-  // push, pop register, read-modify-write and the read-back of sx_syn. A
-  // flip is pushed one cycle after admission and lands by n + 4 + 2(L + k).
-  localparam int XQ_APPLY = 6;
-  localparam int FQ_LAND  = SX_FLIP_LAT + 1;
-  // verilog_format: on
+  localparam int RANK_W = 5;
 
   // Admission checks, in the order of the boundary tallies
-  localparam int CHECK_XQ_ROOM  = 0;
-  localparam int CHECK_XQ_SLACK = 1;
-  localparam int CHECK_FQ_ROOM  = 2;
-  localparam int CHECK_FQ_SLACK = 3;
-  localparam int CHECKS         = 4;
+  // verilog_format: off
+  localparam int CHECK_XQ_ROOM = 0;
+  localparam int CHECK_XQ_PUSH = 1;
+  localparam int CHECK_FQ_ROOM = 2;
+  localparam int CHECK_FQ_PUSH = 3;
+  localparam int CHECKS        = 4;
+  // verilog_format: on
 
   default clocking cb @(posedge clk);
   endclocking
@@ -49,7 +43,7 @@ module sx_itr_adm_chk #(
   // Inputs as the admission stage saw them
   // ===========================================================================
 
-  // Requests two cycles before the decision, occupancies and time left one
+  // Requests two cycles before the decision, occupancies one
   logic [      LANES-1:0] valid_rank_q;
   logic [    LANES*4-1:0] bank_rank_q;
   logic [    LANES*5-1:0] queue_rank_q;
@@ -58,7 +52,6 @@ module sx_itr_adm_chk #(
   logic [    LANES*4-1:0] bank_seen_q;
   logic [    LANES*5-1:0] queue_seen_q;
   logic [LANES*PAY_W-1:0] pay_seen_q;
-  logic [            8:0] left_seen_q;
   logic [       16*5-1:0] count_seen_q;
   logic [       32*4-1:0] level_seen_q;
 
@@ -79,7 +72,6 @@ module sx_itr_adm_chk #(
     bank_seen_q  <= bank_rank_q;
     queue_seen_q <= queue_rank_q;
     pay_seen_q   <= pay_rank_q;
-    left_seen_q  <= adm_left;
     count_seen_q <= xq_count;
     level_seen_q <= dat_fq_level;
   end
@@ -125,8 +117,7 @@ module sx_itr_adm_chk #(
   // ===========================================================================
 
   // Each check as a margin: zero or more admits, and the value one below
-  // the smallest admitting value is exactly -1. The slack of a flip moves
-  // in steps of SX_FLIP_CYCLES, so its last admitting margin is 0 or 1.
+  // the smallest admitting value is exactly -1
   int margin[LANES][CHECKS];
   bit rule_admit[LANES];
 
@@ -134,13 +125,11 @@ module sx_itr_adm_chk #(
     for (int lane = 0; lane < LANES; lane++) begin
       margin[lane][CHECK_XQ_ROOM] = SX_XQ_DEPTH - 1 - (count[lane] + SX_XQ_PUSH_MAX +
                                                         bank_rank[lane]);
-      margin[lane][CHECK_XQ_SLACK] = int'(left_seen_q) -
-          (count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] + XQ_APPLY);
+      margin[lane][CHECK_XQ_PUSH] = SX_XQ_PUSH_MAX - 1 - bank_rank[lane];
       margin[lane][CHECK_FQ_ROOM] = SX_FQ_DEPTH - 1 - (level[lane] + SX_FQ_PUSH_MAX +
                                                         queue_rank[lane]);
-      margin[lane][CHECK_FQ_SLACK] = int'(left_seen_q) -
-          (FQ_LAND + 1 + SX_FLIP_CYCLES * (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]));
-      rule_admit[lane] = bank_rank[lane] < SX_XQ_PUSH_MAX && queue_rank[lane] < SX_FQ_PUSH_MAX;
+      margin[lane][CHECK_FQ_PUSH] = SX_FQ_PUSH_MAX - 1 - queue_rank[lane];
+      rule_admit[lane] = 1'b1;
       for (int check = 0; check < CHECKS; check++) begin
         if (margin[lane][check] < 0) rule_admit[lane] = 1'b0;
       end
@@ -149,9 +138,8 @@ module sx_itr_adm_chk #(
 
   // Offers at the boundary of one check, every other check passing. Benches
   // read these tallies to show that a directed case reached the boundary.
-  int     edge_admitted[CHECKS];
-  int     edge_refused [CHECKS];
-  int     least_left;
+  int edge_admitted[CHECKS];
+  int edge_refused [CHECKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +147,6 @@ module sx_itr_adm_chk #(
         edge_admitted[check] <= 0;
         edge_refused[check]  <= 0;
       end
-      least_left <= 1 << 30;
     end else begin
       for (int check = 0; check < CHECKS; check++) begin
         int admitted;
@@ -168,21 +155,18 @@ module sx_itr_adm_chk #(
         refused_here = 0;
         for (int lane = 0; lane < LANES; lane++) begin
           bit others;
-          others = bank_rank[lane] < SX_XQ_PUSH_MAX && queue_rank[lane] < SX_FQ_PUSH_MAX;
+          others = 1'b1;
           for (int other = 0; other < CHECKS; other++) begin
             if (other != check && margin[lane][other] < 0) others = 1'b0;
           end
           if (valid_seen_q[lane] && others) begin
-            if (margin[lane][check] >= 0 &&
-                margin[lane][check] < (check == CHECK_FQ_SLACK ? SX_FLIP_CYCLES : 1))
-              admitted++;
+            if (margin[lane][check] == 0) admitted++;
             if (margin[lane][check] == -1) refused_here++;
           end
         end
         edge_admitted[check] <= edge_admitted[check] + admitted;
         edge_refused[check]  <= edge_refused[check] + refused_here;
       end
-      if (valid_seen_q != '0 && int'(left_seen_q) < least_left) least_left <= int'(left_seen_q);
     end
   end
 
@@ -229,27 +213,18 @@ module sx_itr_adm_chk #(
           "a_adm_room: lane %0d without room, count %0d level %0d", lane, count[lane], level[lane]
       );
 
-    a_adm_deadline :
-    assert property (adm_out_valid[lane] |->
-                     count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] + XQ_APPLY <=
-                     int'(left_seen_q) &&
-                     FQ_LAND + SX_FLIP_CYCLES *
-                     (level[lane] + SX_FQ_PUSH_MAX + queue_rank[lane]) < int'(left_seen_q))
-    else $error("a_adm_deadline: lane %0d admitted with %0d cycles left", lane, left_seen_q);
-
     a_adm_exact :
     assert property (valid_seen_q[lane] |-> adm_out_valid[lane] == rule_admit[lane])
     else
       $error(
-          "a_adm_exact: lane %0d %s, rule %s, count %0d level %0d ranks %0d %0d left %0d",
+          "a_adm_exact: lane %0d %s, rule %s, count %0d level %0d ranks %0d %0d",
           lane,
           adm_out_valid[lane] ? "admitted" : "refused",
           rule_admit[lane] ? "admits" : "refuses",
           count[lane],
           level[lane],
           bank_rank[lane],
-          queue_rank[lane],
-          left_seen_q
+          queue_rank[lane]
       );
 
   end
@@ -274,7 +249,6 @@ bind sx_itr_adm sx_itr_adm_chk #(
     .adm_in_bank  (adm_in_bank),
     .adm_in_queue (adm_in_queue),
     .adm_in_pay   (adm_in_pay),
-    .adm_left     (adm_left),
     .xq_count     (xq_count),
     .dat_fq_level (dat_fq_level),
     .adm_out_valid(adm_out_valid),

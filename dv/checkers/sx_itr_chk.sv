@@ -65,7 +65,6 @@ module sx_itr_sched_chk #(
     input logic [1:0] state_q,
     input logic [3:0] half_q,
     input logic [8:0] step_q,
-    input logic [8:0] left_q,
     input logic       skip_q,
     input logic       scan_end_q,
     input logic       decoded_q
@@ -78,8 +77,7 @@ module sx_itr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) half_q <= 2 * ITERATIONS);
 
   a_half_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == ST_HALF |-> step_q < HALF && left_q == HALF - step_q);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_HALF |-> step_q < HALF);
 
   a_half_code_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,7 +99,9 @@ endmodule
 // =============================================================================
 
 module sx_itr_chk #(
-    parameter NF = 12
+    parameter NF         = 12,
+    parameter HALF       = 192,
+    parameter OFFER_LEFT = 46
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -117,15 +117,22 @@ module sx_itr_chk #(
     input logic            itr_scan_valid,
     input logic            itr_decoded,
     input logic            adm_offer,
-    input logic [     8:0] sched_left
+    input logic [     1:0] sched_state,
+    input logic [     8:0] sched_step
 );
 
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // Least time left at which neither slack check of admission can refuse:
-  // a flip at the last queue place the room check admits
-  localparam int SLACK_FREE = SX_FLIP_LAT + 2 + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);
+  // Least time left for the last place that the room limits admit to land
+  localparam int SLACK_FREE = SX_FQ_LAND_MAX > SX_XQ_LAND_MAX ? SX_FQ_LAND_MAX : SX_XQ_LAND_MAX;
+
+  localparam [1:0] ST_HALF = 2'd2;
+
+  // Time left in the half-iteration, SX_HALF in its first step
+  int sched_left;
+
+  assign sched_left = HALF - int'(sched_step);
 
   logic [16*5-1:0] admitted_bank;
 
@@ -176,10 +183,27 @@ module sx_itr_chk #(
       itr_xu_req == 0 && adm_valid == 0)
   else $error("half-iteration boundary with corrections in flight");
 
-  // Every offer comes early enough that only the room checks can refuse it
+  // Every offer is decided early enough for the last admitted place to land
+  // in its half-iteration, and no later than the elaboration check allows
   a_slack_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_offer |-> sched_left >= SLACK_FREE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_offer |-> sched_state == ST_HALF && sched_left >= SLACK_FREE)
   else $error("admission offer with %0d cycles left", sched_left);
+
+  a_offer_left :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_offer |-> sched_left >= OFFER_LEFT)
+  else $error("admission offer with %0d cycles left, %0d expected", sched_left, OFFER_LEFT);
+
+  // Least time left at any offer, which the benches print
+  int least_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      least_left <= 1 << 30;
+    end else if (adm_offer && sched_left < least_left) begin
+      least_left <= sched_left;
+    end
+  end
 
   a_scan_with_decode :
   assert property (@(posedge clk) disable iff (!rst_n) itr_scan_valid |-> itr_decoded);
@@ -213,14 +237,15 @@ bind sx_itr_sched sx_itr_sched_chk #(
     .state_q   (state_q),
     .half_q    (half_q),
     .step_q    (step_q),
-    .left_q    (left_q),
     .skip_q    (skip_q),
     .scan_end_q(scan_end_q),
     .decoded_q (decoded_q)
 );
 
 bind sx_itr sx_itr_chk #(
-    .NF(NF)
+    .NF        (NF),
+    .HALF      (SX_HALF),
+    .OFFER_LEFT(ITR_OFFER_LEFT)
 ) u_sx_itr_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -236,5 +261,6 @@ bind sx_itr sx_itr_chk #(
     .itr_scan_valid(itr_scan_valid),
     .itr_decoded   (itr_decoded),
     .adm_offer     (|u_adm.valid_rk),
-    .sched_left    (sched_left)
+    .sched_state   (u_sched.state_q),
+    .sched_step    (u_sched.step_q)
 );

@@ -803,10 +803,10 @@ module sx_rxc_tb;
                 $sformatf("%0d admitted, %0d refused", admitted[0], refused[0]));
     tally.check("flip queue room limit reached on both sides", admitted[2] > 0 && refused[2] > 0,
                 $sformatf("%0d admitted, %0d refused", admitted[2], refused[2]));
-    $display("offers at the limits (admitted, refused): FIFO room %0d %0d, cross-update slack %0d %0d, flip queue room %0d %0d, flip slack %0d %0d",
+    $display("offers at the limits (admitted, refused): FIFO room %0d %0d, FIFO push limit %0d %0d, flip queue room %0d %0d, flip queue push limit %0d %0d",
              admitted[0], refused[0], admitted[1], refused[1], admitted[2], refused[2],
              admitted[3], refused[3]);
-    $display("least time left at an offer: %0d", u_dut.u_itr.u_adm.u_sx_itr_adm_chk.least_left);
+    $display("least time left at an offer: %0d", u_dut.u_itr.u_sx_itr_chk.least_left);
   endtask
 
   // ---------------------------------------------------------------------------

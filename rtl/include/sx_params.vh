@@ -60,3 +60,9 @@ localparam SX_FQ_PUSH_MAX    = 5;
 localparam SX_SYN_RD_LAT     = 2;
 localparam SX_FLIP_LAT       = 4;
 localparam SX_FLIP_CYCLES    = 2;
+
+// Latest landing after admission at the last place the room limits admit
+localparam SX_XQ_LAND_LAT    = 6;
+localparam SX_FQ_LAND_LAT    = SX_FLIP_LAT + 2;
+localparam SX_XQ_LAND_MAX    = SX_XQ_LAND_LAT + SX_XQ_DEPTH - 1;
+localparam SX_FQ_LAND_MAX    = SX_FQ_LAND_LAT + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);

@@ -309,8 +309,8 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
 
     limit = [int(v) for v in out.get("LIMIT", [["-1"] * 9])[0]]
     print(f"  {tag}: least time left at an offer {limit[0]}, offers at the limits "
-          f"(admitted, refused): FIFO room {limit[1:3]}, cross-update slack {limit[3:5]}, "
-          f"flip queue room {limit[5:7]}, flip slack {limit[7:9]}")
+          f"(admitted, refused): FIFO room {limit[1:3]}, FIFO push limit {limit[3:5]}, "
+          f"flip queue room {limit[5:7]}, flip queue push limit {limit[7:9]}")
     if name == "limit":
         tally.check(f"{tag} FIFO room limit reached on both sides", limit[1] > 0 and limit[2] > 0,
                     f"{limit[1:3]}")

@@ -356,7 +356,7 @@ module tb_sx_itr #(
     $fdisplay(out_fd, "STAT %0d %0d %0d %0d", flips_pushed, flips_landed, fq_max_level, errors);
     // Offers at each admission limit and the least time left at any offer
     $fdisplay(out_fd, "LIMIT %0d %0d %0d %0d %0d %0d %0d %0d %0d",
-              dut.u_adm.u_sx_itr_adm_chk.least_left,
+              dut.u_sx_itr_chk.least_left,
               dut.u_adm.u_sx_itr_adm_chk.edge_admitted[0],
               dut.u_adm.u_sx_itr_adm_chk.edge_refused[0],
               dut.u_adm.u_sx_itr_adm_chk.edge_admitted[1],

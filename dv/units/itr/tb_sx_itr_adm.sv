@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sx_itr_adm.sv : admission at its room and slack limits
+// tb_sx_itr_adm.sv : admission at its room and push limits
 // =============================================================================
 
 module tb_sx_itr_adm;
@@ -8,13 +8,19 @@ module tb_sx_itr_adm;
   `include "sx_params.vh"
 
   // verilog_format: off
-  localparam int LANES    = 12;
-  localparam int PAY_W    = 61;
-  localparam int RANK_W   = 5;
-  localparam int XQ_APPLY = 6;
-  localparam int FQ_APPLY = SX_FLIP_LAT + 2;
+  localparam int LANES         = 12;
+  localparam int PAY_W         = 61;
+  localparam int RANK_W        = 5;
   localparam int RANDOM_CYCLES = 20000;
   // verilog_format: on
+
+  // Limits in the order of the checker tallies
+  localparam string LIMIT_NAME[4] = '{
+      "FIFO room",
+      "FIFO push limit",
+      "flip queue room",
+      "flip queue push limit"
+  };
 
   // ===========================================================================
   // Clock, reset and device
@@ -29,7 +35,6 @@ module tb_sx_itr_adm;
   logic [    LANES*4-1:0] adm_in_bank;
   logic [    LANES*5-1:0] adm_in_queue;
   logic [LANES*PAY_W-1:0] adm_in_pay;
-  logic [            8:0] adm_left;
   logic [       16*5-1:0] xq_count;
   logic [       32*4-1:0] dat_fq_level;
   wire  [      LANES-1:0] adm_out_valid;
@@ -48,7 +53,6 @@ module tb_sx_itr_adm;
       .adm_in_bank  (adm_in_bank),
       .adm_in_queue (adm_in_queue),
       .adm_in_pay   (adm_in_pay),
-      .adm_left     (adm_left),
       .xq_count     (xq_count),
       .dat_fq_level (dat_fq_level),
       .adm_out_valid(adm_out_valid),
@@ -62,8 +66,8 @@ module tb_sx_itr_adm;
   // Offers
   // ===========================================================================
 
-  // One offer is the requests of a cycle and the occupancies and time left
-  // that the admission stage sees one cycle later
+  // One offer is the requests of a cycle and the occupancies that the
+  // admission stage sees one cycle later
   typedef struct {
     string           label;
     bit [LANES-1:0]  valid;
@@ -71,7 +75,6 @@ module tb_sx_itr_adm;
     int              queue  [LANES];
     int              count  [16];
     int              level  [32];
-    int              left;
     int              target;
     bit              target_admit;
   } offer_t;
@@ -88,7 +91,6 @@ module tb_sx_itr_adm;
     end
     foreach (offer.count[bank]) offer.count[bank] = 0;
     foreach (offer.level[queue]) offer.level[queue] = 0;
-    offer.left         = 511;
     offer.target       = -1;
     offer.target_admit = 1'b0;
     return offer;
@@ -112,8 +114,7 @@ module tb_sx_itr_adm;
     xq_place = offer.count[offer.bank[lane]] + SX_XQ_PUSH_MAX + bank_rank;
     fq_place = offer.level[offer.queue[lane]] + SX_FQ_PUSH_MAX + queue_rank;
     return offer.valid[lane] && bank_rank < SX_XQ_PUSH_MAX && xq_place < SX_XQ_DEPTH &&
-        xq_place + XQ_APPLY <= offer.left && queue_rank < SX_FQ_PUSH_MAX &&
-        fq_place < SX_FQ_DEPTH && FQ_APPLY + SX_FLIP_CYCLES * fq_place <= offer.left;
+        queue_rank < SX_FQ_PUSH_MAX && fq_place < SX_FQ_DEPTH;
   endfunction
 
   // ===========================================================================
@@ -141,23 +142,6 @@ module tb_sx_itr_adm;
       end
     end
 
-    // Cross-update slack, bank at its occupancy limit, rank 0 to 5
-    for (int rank = 0; rank < SX_XQ_PUSH_MAX; rank++) begin
-      for (int side = 0; side < 2; side++) begin
-        offer = blank($sformatf("cross-update slack rank %0d %s", rank,
-                                side ? "refused" : "admitted"));
-        for (int lane = 0; lane <= rank; lane++) begin
-          offer.valid[lane] = 1'b1;
-          offer.bank[lane]  = 11;
-        end
-        offer.count[11]    = SX_XQ_DEPTH - 1 - SX_XQ_PUSH_MAX - rank;
-        offer.left         = SX_XQ_DEPTH - 1 + XQ_APPLY - side;
-        offer.target       = rank;
-        offer.target_admit = !side;
-        offers.push_back(offer);
-      end
-    end
-
     // Flip queue room, queue rank 0 to 4, level at the limit
     for (int rank = 0; rank < SX_FQ_PUSH_MAX; rank++) begin
       for (int side = 0; side < 2; side++) begin
@@ -174,54 +158,41 @@ module tb_sx_itr_adm;
       end
     end
 
-    // Flip slack, queue at its occupancy limit, queue rank 0 to 4. The
-    // landing time moves in steps of SX_FLIP_CYCLES, so both values of the
-    // time left that still admit are offered.
-    for (int rank = 0; rank < SX_FQ_PUSH_MAX; rank++) begin
-      for (int side = 0; side < 3; side++) begin
-        offer = blank($sformatf("flip slack rank %0d %s", rank,
-                                side == 2 ? "refused" : "admitted"));
-        for (int lane = 0; lane <= rank; lane++) begin
-          offer.valid[lane] = 1'b1;
-          offer.queue[lane] = 26;
-        end
-        offer.level[26]    = SX_FQ_DEPTH - 1 - SX_FQ_PUSH_MAX - rank;
-        offer.left         = FQ_APPLY + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1) + 1 - side;
-        offer.target       = rank;
-        offer.target_admit = side != 2;
-        offers.push_back(offer);
-      end
-    end
-
-    // Push limits: rank SX_XQ_PUSH_MAX in a bank and SX_FQ_PUSH_MAX in a queue
-    offer = blank("fifo push limit");
-    for (int lane = 0; lane <= SX_XQ_PUSH_MAX; lane++) begin
-      offer.valid[lane] = 1'b1;
-      offer.bank[lane]  = 2;
-    end
-    offer.target       = SX_XQ_PUSH_MAX;
-    offer.target_admit = 1'b0;
-    offers.push_back(offer);
-    offer = blank("flip queue push limit");
-    for (int lane = 0; lane <= SX_FQ_PUSH_MAX; lane++) begin
-      offer.valid[lane] = 1'b1;
-      offer.queue[lane] = 3;
-    end
-    offer.target       = SX_FQ_PUSH_MAX;
-    offer.target_admit = 1'b0;
-    offers.push_back(offer);
-
-    // Both limits in one cycle on every lane, both sides at once
+    // Push limits, with an empty FIFO and queue: the last admitted rank and
+    // the first refused one
     for (int side = 0; side < 2; side++) begin
-      offer = blank($sformatf("all lanes at both slacks %s", side ? "refused" : "admitted"));
+      offer = blank($sformatf("fifo push limit %s", side ? "refused" : "admitted"));
+      for (int lane = 0; lane < SX_XQ_PUSH_MAX + side; lane++) begin
+        offer.valid[lane] = 1'b1;
+        offer.bank[lane]  = 2;
+      end
+      offer.target       = SX_XQ_PUSH_MAX - 1 + side;
+      offer.target_admit = !side;
+      offers.push_back(offer);
+    end
+    for (int side = 0; side < 2; side++) begin
+      offer = blank($sformatf("flip queue push limit %s", side ? "refused" : "admitted"));
+      for (int lane = 0; lane < SX_FQ_PUSH_MAX + side; lane++) begin
+        offer.valid[lane] = 1'b1;
+        offer.queue[lane] = 3;
+      end
+      offer.target       = SX_FQ_PUSH_MAX - 1 + side;
+      offer.target_admit = !side;
+      offers.push_back(offer);
+    end
+
+    // Every lane at both room limits in one cycle. On the refusing side the
+    // even lanes find their FIFO one over the limit and the odd lanes their
+    // flip queue.
+    for (int side = 0; side < 2; side++) begin
+      offer = blank($sformatf("all lanes at both room limits %s", side ? "refused" : "admitted"));
       offer.valid = '1;
       for (int lane = 0; lane < LANES; lane++) begin
-        offer.bank[lane]  = lane;
-        offer.queue[lane] = 2 * lane + 1;
-        offer.count[lane] = SX_XQ_DEPTH - 1 - SX_XQ_PUSH_MAX;
-        offer.level[2*lane+1] = SX_FQ_DEPTH - 1 - SX_FQ_PUSH_MAX;
+        offer.bank[lane]      = lane;
+        offer.queue[lane]     = 2 * lane + 1;
+        offer.count[lane]     = SX_XQ_DEPTH - 1 - SX_XQ_PUSH_MAX + (side && lane % 2 == 0);
+        offer.level[2*lane+1] = SX_FQ_DEPTH - 1 - SX_FQ_PUSH_MAX + (side && lane % 2 == 1);
       end
-      offer.left = FQ_APPLY + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1) - side;
       offers.push_back(offer);
     end
   endfunction
@@ -238,7 +209,6 @@ module tb_sx_itr_adm;
       end
       foreach (offer.count[bank]) offer.count[bank] = $urandom_range(SX_XQ_DEPTH - 2);
       foreach (offer.level[queue]) offer.level[queue] = $urandom_range(SX_FQ_DEPTH);
-      offer.left = $urandom_range(3) == 0 ? $urandom_range(511) : $urandom_range(12, 40);
       offers.push_back(offer);
     end
   endfunction
@@ -259,7 +229,7 @@ module tb_sx_itr_adm;
     end
   endtask
 
-  // Requests sampled at edge n, occupancies and time left at edge n + 1,
+  // Requests sampled at edge n, occupancies at edge n + 1,
   // decision out after edge n + 2 and refusal count after edge n + 3
   int refused_of[$];
 
@@ -296,7 +266,6 @@ module tb_sx_itr_adm;
   task automatic occupancies(offer_t offer);
     for (int bank = 0; bank < 16; bank++) xq_count[5*bank+:5] = 5'(offer.count[bank]);
     for (int queue = 0; queue < 32; queue++) dat_fq_level[4*queue+:4] = 4'(offer.level[queue]);
-    adm_left = 9'(offer.left);
   endtask
 
   initial begin
@@ -331,12 +300,12 @@ module tb_sx_itr_adm;
     for (int check_index = 0; check_index < 4; check_index++) begin
       check(dut.u_sx_itr_adm_chk.edge_admitted[check_index] > 0 &&
             dut.u_sx_itr_adm_chk.edge_refused[check_index] > 0,
-            $sformatf("limit %0d reached", check_index), $sformatf(
+            {LIMIT_NAME[check_index], " reached"}, $sformatf(
             "%0d admitted and %0d refused at the limit",
             dut.u_sx_itr_adm_chk.edge_admitted[check_index],
             dut.u_sx_itr_adm_chk.edge_refused[check_index]));
-      $display("limit %0d: %0d offers admitted on the last value, %0d refused on the first",
-               check_index, dut.u_sx_itr_adm_chk.edge_admitted[check_index],
+      $display("%s: %0d offers admitted on the last value, %0d refused on the first",
+               LIMIT_NAME[check_index], dut.u_sx_itr_adm_chk.edge_admitted[check_index],
                dut.u_sx_itr_adm_chk.edge_refused[check_index]);
     end
     $display("%0d offers, %0d passed, %0d failed", total, passed, failed);
