@@ -299,36 +299,66 @@ cycles after the admission decision.
 Every correction that leaves the map stage is offered to admission, which
 decides it two cycles later. Its bank rank rb and queue rank rq are the
 numbers of earlier valid lanes of the same cycle with the same crossing
-bank and the same flip queue. The count C of its bank FIFO, the level L of
-its flip queue and the time left T of the half-iteration (the step counter,
-SX_HALF in the first step and one less in every later step) are those of
-the cycle after the offer. The correction is admitted exactly when all of
-the following hold, and it is otherwise refused and counted.
+bank and the same flip queue. The count C of its bank FIFO and the level L
+of its flip queue are those of the cycle after the offer. The correction is
+admitted exactly when all of the following hold, and it is otherwise
+refused and counted.
 
 =====================  ===========================================================
 Check                  Admitted when
 =====================  ===========================================================
 FIFO push limit        rb < SX_XQ_PUSH_MAX
 FIFO room              C + SX_XQ_PUSH_MAX + rb < SX_XQ_DEPTH
-cross-update slack     C + SX_XQ_PUSH_MAX + rb + 6 ≤ T
 queue push limit       rq < SX_FQ_PUSH_MAX
 queue room             L + SX_FQ_PUSH_MAX + rq < SX_FQ_DEPTH
-flip slack             SX_FLIP_LAT + 2 + SX_FLIP_CYCLES·(L + SX_FQ_PUSH_MAX + rq) ≤ T
 =====================  ===========================================================
 
 The reserve of SX_XQ_PUSH_MAX and SX_FQ_PUSH_MAX covers the pushes of the
-cycle that the occupancies do not show yet. The 6 cycles of the
-cross-update slack are the push, the pop register, the read-modify-write
-and the read-back contract of sx_syn. The flip slack is the landing bound
-of section 8 from the push one cycle after admission.
+cycle that the occupancies do not show yet.
 
-Note that the two slack checks never refuse a correction in sx_itr. The
-room checks admit positions up to 15 in the FIFO and 14 in the queue, so
-the slack checks need T ≥ 21 and T ≥ 34. A row is offered 19 cycles after
-its read step, so T is at least SX_HALF − (read steps − 1) − 19, which is 46
-when the read steps equal the read cycles and 45 at DEC_ENGINES 3 and 5,
-where they differ by one. The slack checks therefore decide only in the
-admission bench of ``test-itr``, which drives T directly.
+The specification drops and counts a correction that cannot be applied
+inside its half-iteration, and never delays it. Admission has no check on
+the time left, because the room checks already keep every admitted
+correction inside its half-iteration. A cross update at FIFO place p (at
+most SX_XQ_DEPTH − 1 = 15) is readable p + SX_XQ_LAND_LAT cycles after the
+decision. The 6 cycles of SX_XQ_LAND_LAT are the push, the pop register,
+the read-modify-write and the read-back contract of sx_syn. A flip at
+queue place p (at most 14) lands within SX_FQ_LAND_LAT + SX_FLIP_CYCLES·p
+cycles, which is the landing bound of section 8 from the push one cycle
+after the decision. The latest landings are therefore SX_XQ_LAND_MAX = 21
+and SX_FQ_LAND_MAX = 34 cycles after the decision.
+
+A row read in step s of a half-iteration is decided ITR_RANK_LAT = 19
+cycles later (request, two cycles of RAM latency, engine input, SX_BDC_LAT,
+two map stages and the rank stage), with SX_HALF − s − 19 cycles left. The
+last read step is ITR_READ_STEPS − 1, so every decision has at least
+
+   ITR_OFFER_LEFT = SX_HALF − (ITR_READ_STEPS − 1) − ITR_RANK_LAT
+
+cycles left. sx_itr stops elaboration, beside the schedule budget check,
+when ITR_OFFER_LEFT is below SX_XQ_LAND_MAX or SX_FQ_LAND_MAX. A change of
+the engine latency, the drain, a queue depth or the flip timing that could
+let an admitted correction land after its half-iteration is therefore
+rejected rather than built. ITR_OFFER_LEFT and its margin over the larger
+bound for every legal pair are given in the following table. They do not
+depend on ITERATIONS or ROWS.
+
+===========  ==========  =======  ==========  ==============  ======
+DEC_ENGINES  ITERATIONS  SX_HALF  Read steps  ITR_OFFER_LEFT  Margin
+===========  ==========  =======  ==========  ==============  ======
+2            2           320      256         46              12
+3            2 to 3      235      172         45              11
+4            2 to 4      192      128         46              12
+5            2 to 5      167      104         45              11
+6            2 to 6      150      86          46              12
+7            2 to 6      138      74          46              12
+8            2 to 6      128      64          46              12
+===========  ==========  =======  ==========  ==============  ======
+
+At DEC_ENGINES 3 and 5 the read steps exceed the read cycles by one, which
+costs one cycle of margin. The bound checker of sx_itr asserts at every
+decision that at least SX_FQ_LAND_MAX and at least ITR_OFFER_LEFT cycles
+are left.
 
 7.3 Reduced row count
 ---------------------
