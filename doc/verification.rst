@@ -297,8 +297,8 @@ The checks below are all in ``make test`` unless stated otherwise.
      - ``test-ilvsyn``
    * - sx_itr against an independent Python schedule, queue overflow,
        same-bank bursts, read-out deadlines and late starts, and the
-       admission bench with every check at its last admitting and first
-       refusing value (20,053 offers)
+       admission bench with every room and push limit at its last
+       admitting and first refusing value (20,028 offers)
      - 248 passed
      - ``test-itr``
    * - sx_dat delay, gap restart, flip landing, and the RAM wrappers
@@ -355,9 +355,10 @@ The checks below are all in ``make test`` unless stated otherwise.
        to fire on a planted fault (bound checkers datasheet)
      - ``tb-rxc-*``, ``tb-top-*``
    * - concurrent twins of the formal properties: correction FIFO order and
-       exactly-once, admission rank, push limits, room, deadline and
-       refusal count, flip queue order, level, landing and report, macro
-       words after stream writes and flips, syndrome read values, exact
+       exactly-once, admission rank, push limits, room and refusal
+       count, time left at every admission decision, flip queue order,
+       level, landing and report, macro words after stream writes and
+       flips, syndrome read values, exact
        delay of every sx_dat_dly
      - bound SVA, held in ``test-itr``, ``test-dat``, ``test-ilvsyn``,
        ``test-enc`` (delay only), the fifteen receive-core tests and the
