@@ -62,7 +62,8 @@ pslverr         out  1      clk        APB error, on unmapped addresses
 
 The block has six clock domains, listed below. Every crossing between them
 is a gray-coded FIFO pointer or a level passed through the synchronizer
-wrapper sx_sync (SX_LIF_SYNC_DEPTH = 2 flops), never a data bus.
+wrapper sx_sync (SX_LIF_SYNC_DEPTH = 2 flops), never a data bus. The lane
+resets reach the clk domain as such levels.
 
 =================  =============  ========  ==================================
 Domain             Nominal        Period    Contents
@@ -79,10 +80,29 @@ The four receive lanes come from one far-end transmitter, so their long-term
 rates are equal. Each lane clock may differ from nominal by up to ±100 ppm
 against clk and may carry phase jitter.
 
-Each reset is asserted asynchronously and released through sx_rst_sync in
-the domain it resets. A receive lane FIFO is reset on both sides by rst_n
-or by its own rx_lane_rst_n, and the transmit FIFO on both sides by rst_n
-or tx_lane_rst_n. The effect of each reset alone is given below.
+The core reset rst_n resets everything clocked by clk. It is asserted
+asynchronously and released through sx_rst_sync. The lane side of receive
+FIFO i is reset by rst_n or rx_lane_rst_n[i], and the lane side of the
+transmit FIFO by rst_n or tx_lane_rst_n. Each lane side is asserted
+asynchronously and released through sx_rst_sync on its own lane clock.
+
+A lane reset reaches the logic clocked by clk only through sx_sync, which
+takes the level on a clk edge both when it falls and when it rises, so no
+flop of the clk domain changes between clk edges because of a lane reset.
+The synchronized level of rx_lane_rst_n[i] resets sx_lif_lane i and the read
+side of receive FIFO i. That of tx_lane_rst_n resets the write side of the
+transmit FIFO, the request counter that drives tx_req and the core side of
+the transmit lane status. The rest of the core stays out of reset.
+
+Clk edges are counted from the change of the reset input: edge 1 is the
+first rising edge of clk at or after it. sx_sync takes the new level at
+edge 1, or at edge 2 when its first flop resolves late, and the logic it
+resets enters or leaves reset at the following edge. Lane clock edges are
+counted the same way on the lane clock. A lane reset must be held low for
+at least three clk cycles, so that the core side is in reset before the
+lane side can write again.
+
+The effect of each reset alone is given below.
 
 ==================  ==========================================================
 Reset               Effect
@@ -91,15 +111,47 @@ rst_n               The whole interface restarts, including the lane sides of
                     every FIFO. No lane word is taken, tx_req stays low, and no
                     APB transfer completes (pready low) until the core reset
                     ends, two clk edges after rst_n is sampled high.
-rx_lane_rst_n[i]    Receive FIFO i is emptied on both sides and lane i hunts
-                    again, so alignment is lost. The other lanes keep their
-                    lock. Words of lane i are taken again from the end of
-                    its lane-side reset.
-tx_lane_rst_n       The transmit FIFO is emptied on both sides, tx_lane_data
-                    carries the fill pattern, tx_req stays low and tx_data is
-                    not taken until both sides of the FIFO leave reset. The
-                    transmit frame lock is kept.
+rx_lane_rst_n[i]    The lane side of receive FIFO i is reset at once. Lane i
+                    and the read side of its FIFO are reset at clk edge 2 or
+                    3 after the fall. The lane's outputs (lane_valid,
+                    lane_locked, lane_active and its events) are low from
+                    that edge, and STATUS data registered at edge 4 or later
+                    shows LANE_LOCKED[i] and LANE_ACTIVE[i] clear. Lane i
+                    raises no event for its own reset. Alignment is lost and
+                    lane i hunts again. The other lanes keep their lock.
+                    After the rise, the core side leaves reset at clk edge 2
+                    or 3, and the first lane word taken is the one sampled
+                    at the third rx_lane_clk[i] edge, or the fourth.
+tx_lane_rst_n       The lane side of the transmit FIFO, the lane output
+                    register and the lane cycle count are reset at once, so
+                    tx_lane_data carries the fill pattern. The write side of
+                    the FIFO and the request counter are reset at clk edge 2
+                    or 3 after the fall, and tx_req is low from that edge
+                    until the first request after the rise. TX_RUNNING
+                    clears at the same edges. The transmit frame lock is
+                    kept.
 ==================  ==========================================================
+
+After tx_lane_rst_n rises, the lane side counts its first cycle at the third
+tx_lane_clk edge, or the fourth. The first tx_req is raised at clk edge 3 or
+4 after that lane edge, and never before clk edge 3 after the edge at which
+the write side leaves reset (clk edge 2 or 3 after the rise). Every word
+that answers a tx_req raised after the rise is taken, and the first of them
+is the first entry sent on the lanes after the reset. Words that answer
+requests raised before the reset are dropped if they arrive while the write
+side is in reset. Whether one that arrives later is taken is not defined,
+so a source that needs a clean restart sends no word from the fall until it
+answers the first new request.
+
+The lane side of receive FIFO i clears its write pointer at the fall of
+rx_lane_rst_n[i] and overwrites its first entry on every lane clock edge
+while in reset, so the words that the read side takes from clk edge 1 on
+can hold undefined data. The lane reset clears them from sx_lif_lane at
+edge 2 or 3, at least two edges before the first of them could leave the
+lane at edge 5. No rx_data word therefore carries undefined data. Every
+word that leaves rx_data between the fall and the first fill word after it
+is aligned data equal to the transmitted stream, and a testbench holds each
+of them to the model.
 
 4 Lane format
 =============
@@ -195,24 +247,49 @@ marker (a hit in HUNT, an expected marker position in LOCK).
   CNT_BAD_MARKER of the lane and decided at c = 1. After
   SX_LIF_LOSS_MISSES = 5 successive bad markers the lane loses lock and
   returns to HUNT.
-* Slip. In LOCK, an exact hit at c = 2,039 at any offset, at c = 0 at an
-  offset other than the locked one (when the locked offset holds no good
-  marker), or at c = 1 after a bad marker at c = 0, is a slip. Lock is lost
-  at once, the slip is counted in CNT_SLIP of the lane, and the hit becomes
-  the candidate of CONFIRM with c = 0 at its word. A one-bit or one-word slip
-  is therefore found at the lane's next marker and confirmed at the marker
-  after it.
+* Slip. In LOCK, an exact hit at c = 2,039 at any offset is held as the
+  slip candidate, with its offset, its MFAS and its word. Nothing else
+  changes at that word, which is passed on as data. At c = 0 a good marker
+  at the locked offset discards the candidate and the lane stays in LOCK.
+  Without a good marker there, the slip is taken from the first of the
+  following that exists:
+
+  1. a hit in the c = 0 word at an offset other than the locked one, which
+     is nearest the expected position,
+  2. the held candidate,
+  3. a hit at c = 1 at any offset.
+
+  With none of these the marker is bad, decided at c = 1.
+
+A slip is decided in the word that finds it, which is c = 0 in the first
+two cases and c = 1 in the third. Lock is lost in that word, the slip is
+counted in CNT_SLIP of the lane, and the lane enters CONFIRM with the hit as
+its candidate (its offset and its MFAS as m) and c = 0 at the hit's word. A
+slip to a held candidate is decided one word after the hit, so the deciding
+word is c = 1 of the new count. A candidate is held only in LOCK. It is
+discarded at c = 0 whatever the outcome, when the lane leaves LOCK and on a
+restart. In HUNT and CONFIRM no candidate is held, and a hit at c = 2,039
+follows the rules of those states. Bad-marker counting and the loss after
+five bad markers do not depend on a candidate.
+
+A one-bit or one-word slip is therefore found at the lane's next marker,
+decided at c = 0 or c = 1, and confirmed at the marker after it. A FAS
+emulated in the word before the marker position of a locked lane costs
+nothing while the lane's own marker is good. When that marker is also
+outside the tolerance, the emulated position is taken as a slip.
 
 The logical lane number is the MFAS of the confirming marker mod 4, and
 the confirming marker's word is the first word passed on, with the frame
 start tag. The word at which a lane leaves LOCK (a slip, or the c = 1 word
 of the fifth bad marker) is not passed on, while the c = 0 word of a bad
-marker is. A restart (FIFO overflow, descramble change or watchdog) drops
-the word decided in that cycle. A lane
-frame starts at c = 0, 510, 1,020 and 1,530, with frame counts m, m + 1,
-m + 2 and m + 3 where m is the expected MFAS of the marker at c = 0. The
-lane passes the aligned words at its locked offset to the deskew with a
-frame-start tag and the frame count.
+marker is. At a slip decided at c = 0 the c = 0 word is therefore not
+passed on, and the word of a held candidate (c = 2,039) has already been
+passed on as data. A restart (FIFO overflow, descramble change or
+watchdog) drops the word decided in that cycle. A lane frame starts
+at c = 0, 510, 1,020 and 1,530, with frame counts m, m + 1, m + 2 and m + 3
+where m is the expected MFAS of the marker at c = 0. The lane passes the
+aligned words at its locked offset to the deskew with a frame-start tag
+and the frame count.
 
 A change of CTRL.RX_DESCR_EN puts every lane back to HUNT, because the MFAS
 mask changes with it.
@@ -322,7 +399,9 @@ Realignment after a    at most 12 frames from the marker at which the slip
 slip                   is detected to the next rx_sof
 Realignment after a    at most 12 frames from the end of the lane-side reset
 lane reset             to the next rx_sof
-Slip detection         at the slipped lane's next marker, on clean lanes
+Slip detection         at the slipped lane's next marker, on clean lanes,
+                       decided at its marker position (c = 0) or the word
+                       after it (c = 1)
 Receive latency        at most SX_LIF_RX_LAT_MAX = 48 clk cycles from the
                        rx_lane_clk edge at which the latest of the four
                        lanes samples its word of the lockstep read that
