@@ -50,6 +50,7 @@ module sx_lif_lane (
 
   localparam [POS_W-1:0] POS_ZERO = 0;
   localparam [POS_W-1:0] POS_ONE = 1;
+  localparam [POS_W-1:0] POS_TWO = 2;
   localparam [POS_W-1:0] POS_LAST = SX_LIF_MARKER_PERIOD - 1;
   localparam [POS_W-1:0] POS_FRAME_1 = SX_LIF_LANE_FRAME;
   localparam [POS_W-1:0] POS_FRAME_2 = 2 * SX_LIF_LANE_FRAME;
@@ -190,29 +191,38 @@ module sx_lif_lane (
   // Lock decision
   // ---------------------------------------------------------------------------
 
-  reg  [STATE_W-1:0] lane_state_q;
-  reg  [  POS_W-1:0] lane_pos_q;
-  reg  [ MISS_W-1:0] lane_miss_q;
-  reg                lane_pending_q;
+  reg  [ STATE_W-1:0] lane_state_q;
+  reg  [   POS_W-1:0] lane_pos_q;
+  reg  [  MISS_W-1:0] lane_miss_q;
+  reg                 lane_pending_q;
+  reg                 lane_cand_q;
+  reg  [OFFSET_W-1:0] lane_cand_offset_q;
+  reg  [  MFAS_W-1:0] lane_cand_mfas_q;
 
-  wire               lane_word_s3;
-  wire               lane_hunt_s3;
-  wire               lane_confirm_s3;
-  wire               lane_lock_s3;
-  wire               lane_at_zero_s3;
-  wire               lane_at_one_s3;
-  wire               lane_at_last_s3;
-  wire               lane_at_frame_s3;
-  wire               lane_moved_s3;
-  wire               lane_slip_s3;
-  wire               lane_bad_s3;
-  wire               lane_take_s3;
-  wire               lane_enter_s3;
-  wire               lane_drop_s3;
-  wire               lane_pend_s3;
-  wire               lane_found_s3;
-  reg  [STATE_W-1:0] lane_state_s3;
-  wire               lane_next_lock_s3;
+  wire                lane_word_s3;
+  wire                lane_hunt_s3;
+  wire                lane_confirm_s3;
+  wire                lane_lock_s3;
+  wire                lane_at_zero_s3;
+  wire                lane_at_one_s3;
+  wire                lane_at_last_s3;
+  wire                lane_at_frame_s3;
+  wire                lane_moved_s3;
+  wire                lane_hold_s3;
+  wire                lane_use_cand_s3;
+  wire                lane_slip_s3;
+  wire                lane_bad_s3;
+  wire                lane_take_s3;
+  wire                lane_enter_s3;
+  wire                lane_drop_s3;
+  wire                lane_pend_s3;
+  wire                lane_found_s3;
+  reg  [ STATE_W-1:0] lane_state_s3;
+  wire                lane_next_lock_s3;
+
+  wire [OFFSET_W-1:0] lane_take_offset_s3;
+  wire [  MFAS_W-1:0] lane_take_mfas_s3;
+  wire [   POS_W-1:0] lane_take_pos_s3;
 
   assign lane_word_s3 = srch_valid && !lane_restart;
   assign lane_hunt_s3 = (lane_state_q == ST_HUNT);
@@ -229,11 +239,19 @@ module sx_lif_lane (
   // slip and bad marker
   assign lane_moved_s3 = srch_hit && (srch_hit_offset != lane_offset_q);
   assign lane_found_s3 = lane_at_zero_s3 && lane_good_s3;
-  assign lane_slip_s3 = lane_lock_s3 && ((lane_at_last_s3 && srch_hit) ||
-      (lane_at_zero_s3 && !lane_good_s3 && lane_moved_s3) ||
-      (lane_at_one_s3 && lane_pending_q && srch_hit));
+  assign lane_hold_s3 = lane_lock_s3 && lane_at_last_s3 && srch_hit;
+  assign lane_slip_s3 = lane_lock_s3 && ((lane_at_zero_s3 && !lane_good_s3 &&
+      (lane_moved_s3 || lane_cand_q)) || (lane_at_one_s3 && lane_pending_q && srch_hit));
   assign lane_bad_s3 = lane_lock_s3 && lane_at_one_s3 && lane_pending_q && !srch_hit;
-  assign lane_pend_s3 = lane_lock_s3 && lane_at_zero_s3 && !lane_good_s3 && !lane_moved_s3;
+  assign lane_pend_s3 = lane_lock_s3 && lane_at_zero_s3 && !lane_good_s3 && !lane_moved_s3 &&
+      !lane_cand_q;
+
+  // The held candidate is selected without the good-marker check, which is
+  // the long path. That is safe because a good marker takes nothing.
+  assign lane_use_cand_s3 = lane_at_zero_s3 && lane_cand_q && !lane_moved_s3;
+  assign lane_take_offset_s3 = lane_use_cand_s3 ? lane_cand_offset_q : srch_hit_offset;
+  assign lane_take_mfas_s3 = lane_use_cand_s3 ? lane_cand_mfas_q : srch_hit_mfas;
+  assign lane_take_pos_s3 = lane_use_cand_s3 ? POS_TWO : POS_ONE;
 
   // A hit at the confirming position that fails the good-marker check
   // becomes the new candidate, whether or not its offset moved.
@@ -288,10 +306,10 @@ module sx_lif_lane (
       lane_pending_q <= 1'b0;
     end else if (srch_valid) begin
       if (lane_take_s3) begin
-        lane_pos_q        <= POS_ONE;
-        lane_offset_q     <= srch_hit_offset;
-        lane_offset_sel_q <= offset_sel(srch_hit_offset);
-        lane_mfas_exp_q   <= (srch_hit_mfas ^ lane_mfas_mask) + MFAS_STEP;
+        lane_pos_q        <= lane_take_pos_s3;
+        lane_offset_q     <= lane_take_offset_s3;
+        lane_offset_sel_q <= offset_sel(lane_take_offset_s3);
+        lane_mfas_exp_q   <= (lane_take_mfas_s3 ^ lane_mfas_mask) + MFAS_STEP;
       end else begin
         lane_pos_q <= lane_at_last_s3 ? POS_ZERO : lane_pos_q + 1'b1;
         if (lane_at_zero_s3 && !lane_hunt_s3) begin
@@ -309,6 +327,23 @@ module sx_lif_lane (
         lane_pending_q <= 1'b1;
       end else if (lane_at_one_s3 || lane_take_s3) begin
         lane_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Slip candidate, held from c = 2039 for the marker word only
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_cand_q        <= 1'b0;
+      lane_cand_offset_q <= {OFFSET_W{1'b0}};
+      lane_cand_mfas_q   <= {MFAS_W{1'b0}};
+    end else if (lane_restart) begin
+      lane_cand_q <= 1'b0;
+    end else if (srch_valid) begin
+      lane_cand_q <= lane_hold_s3;
+      if (lane_hold_s3) begin
+        lane_cand_offset_q <= srch_hit_offset;
+        lane_cand_mfas_q   <= srch_hit_mfas;
       end
     end
   end

@@ -3,25 +3,27 @@
 // =============================================================================
 
 module sx_lif_lane_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       rxq_valid,
-    input logic       lane_valid,
-    input logic       lane_sof,
-    input logic [7:0] lane_fcnt,
-    input logic       lane_locked,
-    input logic [1:0] lane_id,
-    input logic       lane_active,
-    input logic       lane_loss,
-    input logic       lane_slip,
-    input logic       lane_bad_marker,
-    input logic       lane_inactive,
-    input logic [1:0] lane_state
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rxq_valid,
+    input logic        lane_valid,
+    input logic        lane_sof,
+    input logic [ 7:0] lane_fcnt,
+    input logic        lane_locked,
+    input logic [ 1:0] lane_id,
+    input logic        lane_active,
+    input logic        lane_loss,
+    input logic        lane_slip,
+    input logic        lane_bad_marker,
+    input logic        lane_inactive,
+    input logic [ 1:0] lane_state,
+    input logic [10:0] lane_pos
 );
 
   localparam int FrameWords = 510;
   localparam int LatencyCycles = 4;
   localparam logic [1:0] StateLock = 2'd2;
+  localparam logic [10:0] PosOne = 11'd1;
 
   // ---------------------------------------------------------------------------
   // Reference frame counter
@@ -138,6 +140,11 @@ module sx_lif_lane_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lane_slip |-> lane_loss)
   else $error("a_slip_loses_lock: slip without loss");
 
+  // A slip is decided at the marker word or the word after it, never before
+  a_slip_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_slip |-> ($past(lane_pos) <= PosOne))
+  else $error("a_slip_at_marker: slip decided at marker count %0d", $past(lane_pos));
+
   a_bad_from_lock :
   assert property (@(posedge clk) disable iff (!rst_n) lane_bad_marker |-> $past(lane_locked))
   else $error("a_bad_from_lock: bad marker out of lock");
@@ -171,5 +178,6 @@ bind sx_lif_lane sx_lif_lane_chk u_sx_lif_lane_chk (
     .lane_slip      (lane_slip),
     .lane_bad_marker(lane_bad_marker),
     .lane_inactive  (lane_inactive),
-    .lane_state     (lane_state_q)
+    .lane_state     (lane_state_q),
+    .lane_pos       (lane_pos_q)
 );
