@@ -39,8 +39,10 @@ module sx_lif_top (
   // Resets
   // ---------------------------------------------------------------------------
 
-  // A lane's FIFO is emptied on both sides by either its own reset or the
-  // core reset, so both are combined before each synchronizer.
+  // The lane side of each FIFO takes its own reset or the core reset. The
+  // core side takes the lane reset as a level through sx_sync, reset by
+  // rst_n, so it asserts and releases on clk edges. The flops it resets feed
+  // logic that stays out of reset.
   wire             core_rst_n;
   wire [LANES-1:0] rxl_arst_n;
   wire [LANES-1:0] rxl_lane_rst_n;
@@ -63,10 +65,13 @@ module sx_lif_top (
       .rst_sync_n(txl_lane_rst_n)
   );
 
-  sx_rst_sync u_rst_txl_core (
-      .clk       (clk),
-      .rst_n     (txl_arst_n),
-      .rst_sync_n(txl_core_rst_n)
+  sx_sync #(
+      .WIDTH(1)
+  ) u_sync_txl_core (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_in (tx_lane_rst_n),
+      .sync_out(txl_core_rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -77,15 +82,15 @@ module sx_lif_top (
   wire                    ctrl_descr_en;
 
   wire [       LANES-1:0] rxq_valid;
-  wire [ LANES*LANE_W-1:0] rxq_data;
+  wire [LANES*LANE_W-1:0] rxq_data;
   wire [       LANES-1:0] rxq_ovf;
 
   wire [       LANES-1:0] lane_valid;
-  wire [ LANES*LANE_W-1:0] lane_data;
+  wire [LANES*LANE_W-1:0] lane_data;
   wire [       LANES-1:0] lane_sof;
-  wire [ LANES*FCNT_W-1:0] lane_fcnt;
+  wire [LANES*FCNT_W-1:0] lane_fcnt;
   wire [       LANES-1:0] lane_locked;
-  wire [  LANES*IDX_W-1:0] lane_id;
+  wire [ LANES*IDX_W-1:0] lane_id;
   wire [       LANES-1:0] lane_active;
   wire [       LANES-1:0] lane_loss;
   wire [       LANES-1:0] lane_slip;
@@ -93,12 +98,12 @@ module sx_lif_top (
   wire [       LANES-1:0] lane_inactive;
 
   wire                    dsk_valid;
-  wire [ LANES*LANE_W-1:0] dsk_data;
+  wire [LANES*LANE_W-1:0] dsk_data;
   wire                    dsk_sof;
   wire [      FCNT_W-1:0] dsk_fcnt;
   wire                    dsk_aligned;
-  wire [  LANES*IDX_W-1:0] dsk_map;
-  wire [ LANES*SKEW_W-1:0] dsk_skew;
+  wire [ LANES*IDX_W-1:0] dsk_map;
+  wire [LANES*SKEW_W-1:0] dsk_skew;
   wire                    dsk_align_loss;
   wire                    dsk_ovf;
   wire                    dsk_dup;
@@ -128,10 +133,13 @@ module sx_lif_top (
           .rst_sync_n(rxl_lane_rst_n[lane])
       );
 
-      sx_rst_sync u_rst_core_side (
-          .clk       (clk),
-          .rst_n     (rxl_arst_n[lane]),
-          .rst_sync_n(rxl_core_rst_n[lane])
+      sx_sync #(
+          .WIDTH(1)
+      ) u_sync_core_side (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .sync_in (rx_lane_rst_n[lane]),
+          .sync_out(rxl_core_rst_n[lane])
       );
 
       sx_lif_rxq u_rxq (

@@ -15,8 +15,12 @@ module sx_sync #(
 
   localparam DEPTH = SX_LIF_SYNC_DEPTH;
 
-  // Stage 0 is the capture flop, stage DEPTH-1 the output
+  // Stage 0 is the capture flop, stage DEPTH-1 the output. The output of a
+  // lane reset level drives asynchronous resets, which Verilator flags once
+  // the chain is inlined.
+  /* verilator lint_off SYNCASYNCNET */
   reg [DEPTH*WIDTH-1:0] sync_chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
