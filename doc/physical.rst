@@ -357,9 +357,15 @@ and sx_sync levels      of the two     period of the receiving clock, so the
                                        steps are never in flight at once
 FIFO storage to read    receiving      the write pointer takes two read edges
 register                period         to cross, so the entry has settled
-reset ports into        receiving      release is resynchronized by
-another domain          period         sx_rst_sync, like any synchronizer
-                                       input
+rst_n into the lane     lane period    release is resynchronized by the
+clocks                                 lane-side sx_rst_sync, like any
+                                       synchronizer input
+lane resets into clk    1,875 ps       each enters clk as data on the D pin
+                                       of an sx_sync level, like any
+                                       synchronizer input
+synchronized lane       recovery and   they leave clk flops, so they are
+resets                  removal on     paths inside the clk domain and carry
+                        clk            no exception
 input, output delay     a fifth of     375 ps on clk ports, 457.8 ps on lane
 max                     the period     ports, rst_n and the lane resets
                                        included
@@ -374,8 +380,10 @@ error when those names are missing. A crossing without a max delay is
 timed against the nearest pair of edges and shows as a violation, so the
 crossing slacks of section 7.3 show that the listed crossings are the only
 ones. Each timing run also passes check_setup (no unclocked register, no
-unconstrained endpoint, no loop). Resets carry no false path. Before placement their recovery and removal checks are
-switched off, because the reset nets are unbuffered.
+unconstrained endpoint, no loop). Resets carry no false path of their own.
+Before placement their recovery and removal checks are switched off,
+because the reset nets are unbuffered, so the synchronized lane resets are
+first checked in layout.
 
 7.2 Size
 --------

@@ -55,10 +55,6 @@ foreach from $lif_clocks {
 # edge that advances the write pointer, and that pointer takes two read
 # edges to cross, so one read period bounds the path through the read mux.
 #
-# Reset ports into the reset synchronizers of another domain: assertion is
-# asynchronous and the release is resynchronized, so one receiving period
-# bounds it like any other synchronizer input.
-#
 # The top bit of a gray pointer equals the top bit of its binary pointer,
 # so synthesis can keep either name on that net and both are listed.
 set lif_sync_nets [get_nets -quiet -hierarchical {
@@ -152,16 +148,29 @@ for {set lane 0} {$lane < $lif_lanes} {incr lane} {
 # Transmit lane
 lif_ports tx_lane_clk [get_ports tx_lane_rst_n] [get_ports tx_lane_data*]
 
-# Each reset port also releases a synchronizer on other clocks
-set lif_reset_homes [list rst_n clk tx_lane_rst_n tx_lane_clk]
-for {set lane 0} {$lane < $lif_lanes} {incr lane} {
-  lappend lif_reset_homes "rx_lane_rst_n\[$lane\]" rx_lane_clk$lane
-}
-foreach {port home} $lif_reset_homes {
-  foreach to $lif_clocks {
-    if {$to ne $home} {
-      set_max_delay [lif_period $to] -ignore_clock_latency \
-          -from [get_ports $port] -to [get_clocks $to]
-    }
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# Resets carry no false path of their own.
+#
+# rst_n also clears the reset synchronizer of each lane side. Assertion is
+# asynchronous and the release is resynchronized, so one lane period bounds
+# it like any other synchronizer input.
+foreach to $lif_clocks {
+  if {$to ne "clk"} {
+    set_max_delay [lif_period $to] -ignore_clock_latency \
+        -from [get_ports rst_n] -to [get_clocks $to]
   }
 }
+
+# Each lane reset enters the clk domain as data, on the D pin of an sx_sync
+# level, so one clk period bounds it like any synchronizer input. The
+# synchronized reset then leaves a clk flop and reaches the reset pins of
+# its clk flops, where recovery and removal are checked against clk as for
+# any path inside the domain.
+set lif_lane_resets [get_ports tx_lane_rst_n]
+for {set lane 0} {$lane < $lif_lanes} {incr lane} {
+  lappend lif_lane_resets [get_ports "rx_lane_rst_n\[$lane\]"]
+}
+set_max_delay $lif_core_period -ignore_clock_latency \
+    -from $lif_lane_resets -to [get_clocks clk]
