@@ -12,9 +12,9 @@ sharing. A third pass covered the late-superframe rules of both paths
 fourth pass covered the mapping of the 32-word RAMs to register files before
 its RTL, and its findings are rows T1 to T6. The plan of the four-lane line
 interface (sx_lif_top) was reviewed before its RTL, and its findings are
-rows LI1 to LI5. Row P1 was found by a formal
-proof. Each finding below gives the failing case, its severity, the fix
-and the test or run that covers it. A test named here is a make target or a
+rows LI1 to LI5. Rows LI6 and LI7 are faults found in its RTL. Row P1 was
+found by a formal proof. Each finding below gives the failing case, its
+severity, the fix and the test or run that covers it. A test named here is a make target or a
 test within one.
 
 .. list-table:: Review findings
@@ -358,3 +358,27 @@ test within one.
        lane lost with its own alarm, and the deskew overflow rule applies
        after the lockstep read has started too.
      - ``lif-li5-stop`` (lane 1 clock stopped and restarted in traffic).
+   * - LI6
+     - A payload word of a healthy locked lane emulates the FAS in the word
+       before its marker position. The lane declares a slip at once, drops
+       lock, and the recombined stream loses alignment and sends fill for
+       five frames.
+     - major
+     - A hit in the word before the marker position is only held as a
+       candidate. It is discarded by a good marker at the locked offset and
+       taken as the slip only when the marker is bad. A hit in the marker
+       word at another offset is preferred to it.
+     - The emulated-marker tests and slip tests of test-lif.
+   * - LI7
+     - A single lane reset (or the transmit lane reset) reaches the core
+       side through a synchronizer that asserts at once. The flops of
+       sx_lif_lane, of the receive FIFO read side, of the transmit FIFO
+       write side and the tx_req register clear between clk edges while
+       sx_lif_dsk, sx_lif_csr and the source, which stay out of reset,
+       sample them on clk. Each is a reset-domain crossing.
+     - major
+     - The core side takes each lane reset as a level through sx_sync,
+       reset by rst_n, so it asserts and releases on clk edges. The lane
+       resets are timed as data into clk, and the synchronized resets by
+       recovery and removal on clk.
+     - The reset phase tests of test-lif.
