@@ -314,9 +314,12 @@ module sx_lif_gate_xprop_tb;
     phase = PHASE_LANE_PULSE;
     for (lane = 0; lane < LANES; lane = lane + 1) pulse_rx_lane(lane);
 
+    // The core side takes tx_lane_rst_n through sx_sync, so tx_req may
+    // still rise until the write side enters reset at edge 2 or 3.
     phase = PHASE_TX_PULSE;
-    tx_in_reset   = 1'b1;
     tx_lane_rst_n = 1'b0;
+    steps(SYNC_EDGES + 1);
+    tx_in_reset = 1'b1;
     steps(RESET_EDGES);
     release_tx;
     steps(RUN_EDGES);
