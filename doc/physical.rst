@@ -26,12 +26,14 @@ separately by linking the synthesized unit netlists under sx_top
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk``) once per
 unit, each in its own folder ``build/pnr/<unit>/`` (WORK_HOME), and then
 ``syn/pnr/check.py``. ``PNR_UNITS`` selects a subset and ``PNR_JOBS=2``
-runs two units side by side. The check reads the flow's reports and fails
+runs two units side by side. The name ``lif`` stands for the six line
+interface units in ``PNR_UNITS`` and in the arguments of the check. The check reads the flow's reports and fails
 when a report or a line in it is missing or does not parse, so a unit that
 did not finish is a failure, never a blank row.
 
 The settings shared by every unit are listed below. The units, their file
-lists and their core utilization are in ``syn/pnr/units.mk``.
+lists, their core utilization and, where it is not ``sx.sdc``, their
+constraint file are in ``syn/pnr/units.mk``.
 
 ========================  ===================================================
 Setting                   Value
@@ -80,8 +82,9 @@ final metrics (``6_report.json``).
 3 Constraints
 =============
 
-``syn/pnr/sx.sdc`` is the one constraint file of every unit. Its values and
-the reason for each are listed below.
+``syn/pnr/sx.sdc`` is the constraint file of every decoder unit. The line
+interface units take ``syn/pnr/sx_lif.sdc`` instead (section 7.1). The
+values of ``sx.sdc`` and the reason for each are listed below.
 
 ===================  ==========  ============================================
 Constraint           Value       Reason
@@ -336,8 +339,8 @@ a second time with the hierarchy kept, to count the cells of each unit.
 7.1 Constraints
 ---------------
 
-``syn/pnr/sx_lif.sdc`` serves synthesis and a later layout. The clocks and
-rules are listed below.
+``syn/pnr/sx_lif.sdc`` serves synthesis and the layout of each unit
+(section 7.4). The clocks and rules are listed below.
 
 ======================  =============  ======================================
 Constraint              Value          Reason
@@ -385,6 +388,20 @@ Before placement their recovery and removal checks are switched off,
 because the reset nets are unbuffered, so the synchronized lane resets are
 first checked in layout.
 
+A unit read alone gets only the clocks of the clock ports it has. The
+receive FIFO unit sx_lif_rxq has one lane clock, named rx_lane_clk on its
+port rxq_lane_clk, and sx_lif_tx has clk and tx_lane_clk. The other four
+units have clk alone, so they carry no clock groups and no crossing bounds.
+A unit with two clocks must hold both kinds of crossing register, or the
+file stops with an error. The lane ports of each lane clock are named in
+the file (the lane resets and lane data), and every other port is a clk
+port with the budgets above. The reset bounds of the table apply to the
+ports of sx_lif_top only. A unit receives its resets already synchronized
+by the top, so a unit reset that reached another domain would be timed
+against the nearest edges and show as a violation. On the netlist of
+``make synth-lif`` this form of the file gives the same slacks as the
+earlier form that named the ports of sx_lif_top alone.
+
 7.2 Size
 --------
 
@@ -393,18 +410,19 @@ The flat netlist is summarized below.
 =========================  ==========
 Item                       Count
 =========================  ==========
-cells, as mapped           65,265
-flops                      16,235
+cells, as mapped           65,516
+flops                      16,295
 fakeregfile_128x64         4
-tie cells                  2,623
-instances after repair     65,838
+tie cells                  2,678
+instances after repair     66,090
 =========================  ==========
 
 The tie cells come from the hilomap step of ``syn/synth.sh``, which places
 one cell per constant pin, mostly on the unused set input of each flop
 with an asynchronous reset. The layout flow's synthesis shares one tie
-cell (hilomap -singleton), so about 62,600 cells remain. Either figure is above the 40,000 cells planned for a whole
-layout of sx_lif_top.
+cell (hilomap -singleton), so about 62,800 cells remain. Either figure is
+above the 40,000 cells planned for a whole layout of sx_lif_top, which is
+therefore laid out unit by unit (section 7.4).
 
 The cells of each unit, with the hierarchy kept and before tie cells, are
 listed below. Each unit's count holds its leaves: the receive FIFOs are
@@ -416,19 +434,19 @@ Unit                  Instances  Cells each    Cells
 ====================  =========  ============  ==========
 sx_lif_rxq            4          4,478         17,912
 sx_lif_afifo, rx      4          4,265         17,060
-sx_lif_lane           4          2,641-2,661   10,613
-sx_lif_lane_srch      4          1,999         7,996
+sx_lif_lane           4          2,738-2,757   11,003
+sx_lif_lane_srch      4          2,001         8,004
 sx_lif_dsk            1          1,877         1,877
-sx_lif_rxm            1          6,738         6,738
-sx_lif_tx             1          24,180        24,180
+sx_lif_rxm            1          6,752         6,752
+sx_lif_tx             1          24,225        24,225
 sx_lif_afifo, tx      1          16,526        16,526
-sx_lif_tx_frm         1          6,762         6,762
+sx_lif_tx_frm         1          6,807         6,807
 sx_lif_tx_lane        1          818           818
 sx_lif_tx_req         1          70            70
 sx_lif_csr            1          2,469         2,469
-sx_rst_sync           11         4             44
-reset gates           1          5             5
-sx_lif_top                                     63,838
+sx_rst_sync           6          4             24
+sx_sync, top          5          4             20
+sx_lif_top                                     64,287
 ====================  =========  ============  ==========
 
 The five asynchronous FIFOs hold 33,586 cells, over half of the design.
@@ -453,25 +471,25 @@ paths inside the domain (ports included) and for the crossings into it.
 Clock               Inside,      Inside,        Crossings,   Crossings,
                     mapped       repaired       mapped       repaired
 ==================  ===========  =============  ===========  =============
-clk                 +557.8       +584.6         +1,523.9     +1,523.9
-rx_lane_clk0        +1,650.5     +1,650.5       +1,704.4     +1,704.4
-rx_lane_clk1        +1,556.2     +1,556.2       +1,695.3     +1,695.3
-rx_lane_clk2        +1,625.2     +1,625.2       +1,703.7     +1,703.7
-rx_lane_clk3        +1,608.6     +1,608.6       +1,704.0     +1,704.0
-tx_lane_clk         +1,606.8     +1,606.8       +1,710.7     +1,710.7
+clk                 +551.6       +551.6         +1,387.2     +1,387.2
+rx_lane_clk0        +1,659.3     +1,659.3       +1,703.7     +1,703.7
+rx_lane_clk1        +1,649.7     +1,649.7       +1,705.7     +1,705.7
+rx_lane_clk2        +1,659.0     +1,659.0       +1,709.0     +1,709.0
+rx_lane_clk3        +1,650.5     +1,650.5       +1,704.0     +1,704.0
+tx_lane_clk         +1,602.9     +1,602.9       +1,704.4     +1,704.4
 ==================  ===========  =============  ===========  =============
 
-No path has negative slack. As mapped, the worst path is in sx_lif_lane of
-lane 2. It starts at a register that drives 138 loads unbuffered (525 ps on
-its output) and ends at lane_fcnt. After repair_design, which inserted 573
-buffers, that load is split and the worst path (+584.6 ps) runs between
-two registers on core_rst_n through 25 cells of logic. The worst crossing
-is the FIFO data path of lane 2 from its storage (rx_lane_clk2) into
-rxq_data_q (clk), 343 ps against the 1,875 ps bound. Into each lane clock
-the worst crossing is the top bit of a gray pointer from clk, bounded by
-the 1,875 ps sending period. repair_design counts wire capacitance as
-zero, so its figures are optimistic. The reset max delays act only on
-recovery and removal checks, so they are not exercised by this run.
+No path has negative slack. The figures are those of the RTL of this tree,
+in which each lane reset reaches the core side as a level through sx_sync.
+The worst path inside clk runs between two registers through 24 cells of
+logic and is the same before and after repair_design, which inserted 574
+buffers. The worst crossing into clk is the transmit lane reset from its
+port to the first flop of its sx_sync level, 457.8 ps against the 1,875 ps
+bound. Into each lane clock the worst crossing is the top bit of a gray
+pointer from clk, bounded by the 1,875 ps sending period. repair_design
+counts wire capacitance as zero, so its figures are optimistic. The reset
+max delays from rst_n act only on recovery and removal checks, so they are
+not exercised by this run.
 
-``make synth-lif`` took 3 minutes 10 seconds on the shared machine, with
-no process above 0.6 GB.
+``make synth-lif`` took 7 minutes 16 seconds on the shared machine at a
+load average near 25, with no process above 0.6 GB.
