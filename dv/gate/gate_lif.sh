@@ -109,13 +109,15 @@ fi
 # cells are written as modules from the slow-corner Liberty files that the
 # netlist was mapped to.
 cells=$out/asap7_cells.v
-{
-  for lib in "$syn"/lib/*.lib; do echo "read_liberty -ignore_miss_func $lib"; done
-  echo "opt_clean -purge"
-  echo "write_verilog -noattr $cells.part"
-} > "$out/cells.ys"
-yosys -q -s "$out/cells.ys" > /dev/null
-mv "$cells.part" "$cells"
+if [ ! -s "$cells" ] || [ "$syn/netlist.v" -nt "$cells" ]; then
+  {
+    for lib in "$syn"/lib/*.lib; do echo "read_liberty -ignore_miss_func $lib"; done
+    echo "opt_clean -purge"
+    echo "write_verilog -noattr $cells.part"
+  } > "$out/cells.ys"
+  yosys -q -s "$out/cells.ys" > /dev/null
+  mv "$cells.part" "$cells"
+fi
 
 # The lif checkers bind to the RTL units, which the flat netlist no longer
 # holds, so the bench runs with its own checks only.
@@ -124,24 +126,31 @@ model="$lif/model/sx_lif_model.c $lif/model/sx_lif_chan.c $root/dv/model/sx_mode
        $root/dv/model/sx_model_code.c $root/dv/tb/sx_tb_exit.cpp"
 packages="$root/dv/tb/sx_tb_pkg.sv $lif/model/sx_lif_model_pkg.sv $lif/tb/sx_lif_tb_pkg.sv"
 
-check_free "the Verilator build"
-rm -rf "$out/obj"
-mkdir -p "$out/obj"
-if ! /usr/bin/time -v -o "$out/build.time" prlimit --as="$limit" \
-     verilator --binary --timing --assert --x-assign unique --x-initial unique \
-       --timescale 1ps/1fs --output-split 20000 --output-split-cfuncs 5000 \
-       -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j "$jobs" \
-       -I"$root/rtl/include" -I"$root/rtl/tables" -I"$lif/tb" -CFLAGS "-I$lif/model -I$root/dv/model" \
-       -MAKEFLAGS "OPT_FAST=${GATE_OPT_FAST:--O1} OPT_SLOW=${GATE_OPT_SLOW:--O0}" \
-       --top-module sx_lif_tb -Mdir "$out/obj" -o Vsx_lif_tb \
-       $packages "$lif/tb/sx_lif_tb.sv" "$netlist" "$cells" "$root"/dv/ram_models/*.v $model \
-       > "$out/build.log" 2>&1; then
-  tail -n 30 "$out/build.log"
-  report build "$out/build.time" || true
-  echo "gate_lif: build failed (see $out/build.log)" >&2
-  exit 1
+stamp=$(cat "$netlist" "$cells" $packages "$lif"/tb/*.sv* $model "$lif"/model/*.h "$root"/dv/model/*.h \
+        "$root"/dv/ram_models/*.v | sha256sum | cut -d' ' -f1)
+if [ -x "$out/obj/Vsx_lif_tb" ] && [ "$(cat "$out/obj/source.sha256" 2>/dev/null)" = "$stamp" ]; then
+  echo "gate_lif: build is current"
+else
+  check_free "the Verilator build"
+  rm -rf "$out/obj"
+  mkdir -p "$out/obj"
+  if ! /usr/bin/time -v -o "$out/build.time" prlimit --as="$limit" \
+       verilator --binary --timing --assert --x-assign unique --x-initial unique \
+         --timescale 1ps/1fs --output-split 20000 --output-split-cfuncs 5000 \
+         -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j "$jobs" \
+         -I"$root/rtl/include" -I"$root/rtl/tables" -I"$lif/tb" -CFLAGS "-I$lif/model -I$root/dv/model" \
+         -MAKEFLAGS "OPT_FAST=${GATE_OPT_FAST:--O1} OPT_SLOW=${GATE_OPT_SLOW:--O0}" \
+         --top-module sx_lif_tb -Mdir "$out/obj" -o Vsx_lif_tb \
+         $packages "$lif/tb/sx_lif_tb.sv" "$netlist" "$cells" "$root"/dv/ram_models/*.v $model \
+         > "$out/build.log" 2>&1; then
+    tail -n 30 "$out/build.log"
+    report build "$out/build.time" || true
+    echo "gate_lif: build failed (see $out/build.log)" >&2
+    exit 1
+  fi
+  echo "$stamp" > "$out/obj/source.sha256"
+  report build "$out/build.time"
 fi
-report build "$out/build.time"
 
 check_free "the run"
 set +e
