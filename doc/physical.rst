@@ -13,7 +13,8 @@ every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
 Units above about 40,000 cells are laid out as their leaf modules instead
-(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). sx_syn and sx_ilv
+(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). The line interface
+sx_lif_top is laid out as its units for the same reason (section 7.4). sx_syn and sx_ilv
 came below that size when their 32-word RAMs moved to register files, but
 no whole layout of either has been tried. The whole design is timed
 separately by linking the synthesized unit netlists under sx_top
@@ -199,8 +200,9 @@ sx_ilv, whole       32,719      first run at 30 % utilization stopped by
                                 stage with 6,842 buffers. WC setup slack
                                 +883 ps after the clock tree, 52,389
                                 instances, 2.7 h, 1.9 GB. A second run at
-                                20 % had not finished when this table was
-                                written. Its leaf sx_ilv_wr passed.
+                                20 % did not finish. After these two
+                                attempts it is not run again. Its leaf
+                                sx_ilv_wr passed.
 sx_itr, whole       363,912     larger than what routes on this machine.
                                 Its five leaves passed, and its four
                                 sx_bdc engines are listed below.
@@ -209,7 +211,8 @@ sx_dat, whole       433,453     larger than what routes on this machine.
 sx_enc, whole       88,372      not run. Its leaf sx_enc_mux passed.
 sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
                                 its leaves sx_bdc_loc and sx_bdc_pos
-sx_bdc_loc          24,777      two runs, both without a result. The
+sx_bdc_loc          24,777      two runs, both without a result, and not
+                                repeated on this tree for lack of time. The
                                 first was killed for memory at 80 % of the
                                 first detailed-routing pass (7.3 GB), the
                                 second was stopped for lack of time in that
@@ -219,7 +222,10 @@ sx_bdc_loc          24,777      two runs, both without a result. The
 sx_bdc_pos          45,338      one run, stopped for lack of time at 60 %
                                 of the first detailed-routing pass (10.7
                                 GB, 9,383 violations). After global
-                                routing the WC setup slack was +524 ps.
+                                routing the WC setup slack was +524 ps. Not
+                                repeated, because it needs more memory
+                                than the 11 GB that the layouts of this
+                                tree were given.
 sx_ilv_store        2,048       clock tree stage stopped by the flow's
                                 limit on hold buffers (RSZ-0060) after
                                 1,473 buffers, with −71 ps of hold slack
@@ -236,15 +242,24 @@ sx_enc_par          10,609      one run on this tree, stopped at 60 % of
                                 +561 ps and −4.1 ps of hold slack. Hold
                                 repair at the clock tree stage placed 1,648
                                 buffers within the default limit.
-sx_enc_buf          21,917      not run for lack of time
-sx_enc_solve        21,300      not run for lack of time
+sx_enc_buf          21,917      not run. Above 15,000 cells a unit is laid
+                                out alone, and both layout places were
+                                taken until the end of the time available.
+sx_enc_solve        21,300      not run, as sx_enc_buf
+sx_lif_rxq          4,478       not run, as sx_enc_buf (section 7.4)
+sx_lif_lane         2,738       not run, as sx_enc_buf
+sx_lif_dsk          1,877       not run, as sx_enc_buf
+sx_lif_rxm          6,752       not run, as sx_enc_buf
+sx_lif_tx           24,225      not run, as sx_enc_buf
+sx_lif_csr          2,469       not run, as sx_enc_buf
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this
 tree. The counts of sx_ilv_rd, sx_enc_par, sx_enc_buf and sx_enc_solve are
 generic gate counts from Yosys before mapping, used only to order the
 runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
-their layout synthesis.
+their layout synthesis, and those of the line interface units come from
+the synthesis of ``make synth-lif`` with the hierarchy kept (section 7.2).
 
 6 Whole-design timing
 =====================
@@ -323,6 +338,39 @@ u_rxc.u_syn. Its repair had not finished when this table was written. A flat syn
 by hand after 41 minutes at 4.0 GB, in the OPT_EXPR pass that follows the
 fine technology mapping of ``synth``, before the cell mapping by ABC,
 because the shared machine had run out of memory.
+
+The linked runs were not repeated on the tree that holds the admission
+change of sx_itr (sx_itr_adm without its time-left checks, sx_itr_sched
+without its time-left output). The unit netlists of sx_csr, sx_aln_rx,
+sx_aln_tx, sx_ilv, sx_syn and sx_enc were synthesized again on this tree
+with ``syn/synth.sh`` and ``syn/repair.sh`` as ``make synth`` runs them,
+and they repeat the figures of the table above. Their times and peaks are
+listed below.
+
+==========  ==========  ===========  ===========  ==========================
+Unit        Cells       As mapped    Repaired     Synthesis, repair
+==========  ==========  ===========  ===========  ==========================
+sx_csr      3,468       +609 ps      +609 ps      1 min 4 s, 37 s, 0.2 GB
+sx_aln_tx   453         +1,407 ps    +1,407 ps    38 s, 26 s, 0.2 GB
+sx_aln_rx   10,671      +303 ps      +639 ps      2 min 20 s, 1 min 31 s,
+                                                  0.2 GB
+sx_ilv      32,719      +918 ps      +1,042 ps    8 min 20 s, 10 min 29 s,
+                                                  0.4 GB
+sx_syn      48,143      +1,094 ps    +1,121 ps    14 min 38 s, 8 min 41 s,
+                                                  0.4 GB
+sx_enc      88,372      +748 ps      not run      23 min 37 s, 0.6 GB
+==========  ==========  ===========  ===========  ==========================
+
+The final sx_dat netlist was synthesized again and stopped by hand after
+1 hour 32 minutes at 2.9 GB, in its last ABC pass, and the sx_itr netlist
+with the admission change was started twice and stopped after 25 and 10
+minutes. The first sx_itr run was stopped by mistake together with a run
+on the RTL before the admission change. The second, the sx_dat run and
+the repair of sx_enc were stopped to keep the layouts of section 4 within
+the memory they were given, when the shared machine stood at a load
+average of 25 to 35 and had 4 to 8 GB available. The repair of the final
+sx_dat netlist has therefore still not run, and neither linked run covers
+the admission change.
 
 7 Line interface synthesis
 ==========================
@@ -493,3 +541,42 @@ not exercised by this run.
 
 ``make synth-lif`` took 7 minutes 16 seconds on the shared machine at a
 load average near 25, with no process above 0.6 GB.
+
+7.4 Layout
+----------
+
+sx_lif_top is laid out as its units, each by ``make pnr PNR_UNITS=<unit>``
+(or ``PNR_UNITS=lif`` for all six) from the shared ``syn/pnr/config.mk``
+and from ``syn/pnr/sx_lif.sdc`` in the unit form of section 7.1. Each unit
+is laid out once however many instances the top holds, so the four lanes
+are covered by one layout of sx_lif_rxq and one of sx_lif_lane. The units
+and their settings are listed below.
+
+============  =========  =====  ======  ================================
+Unit          Cells      Util   Clocks  Content
+============  =========  =====  ======  ================================
+sx_lif_rxq    4,478      40 %   2       receive FIFO of one lane
+sx_lif_lane   2,738      40 %   1       lane alignment and descrambling
+sx_lif_dsk    1,877      30 %   1       deskew, four fakeregfile_128x64
+sx_lif_rxm    6,752      40 %   1       recombination
+sx_lif_tx     24,225     40 %   2       transmit FIFO, framing and lanes
+sx_lif_csr    2,469      40 %   1       registers
+============  =========  =====  ======  ================================
+
+The cell counts are those of section 7.2. The utilization of sx_lif_dsk
+leaves room for its macros, as in the other units that hold register
+files. None of the six has been laid out yet, because both layout places
+were taken by the decoder leaves of section 4 until the end of the time
+available, and sx_lif_tx, above 15,000 cells, must be laid out alone.
+The constraint file was read without error by the flow's synthesis stage
+of sx_lif_rxq, sx_lif_tx and sx_lif_lane, on the RTL before the change of
+the lane resets, with both clocks, the clock groups and the crossing
+bounds in place in the two-clock units.
+
+7.5 Netlist checks
+------------------
+
+The netlist of ``make synth-lif`` is checked by ``make gate-lif-xprop``
+and ``make gate-lif-sim`` (gate-level simulation datasheet, section 7).
+gate-lif-xprop passed, with every control output known after each reset
+from X. gate-lif-sim has not run to a result.
