@@ -9,8 +9,15 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 export TMPDIR=/tmp
 
-# Default order, smallest first
-units=("$@")
+# Default order, smallest first. lif stands for the line interface units.
+units=()
+for unit in "$@"; do
+  if [ "$unit" = lif ]; then
+    units+=($(sed -n 's/^SX_LIF_UNITS *:= *//p' "$root/syn/pnr/units.mk"))
+  else
+    units+=("$unit")
+  fi
+done
 if [ ${#units[@]} -eq 0 ]; then
   units=(sx_aln_tx sx_csr sx_aln_rx sx_dat_ptr sx_itr_map sx_dat_dly sx_itr_sched sx_itr_scan
          sx_enc_mux sx_dat_bank sx_ilv_wr sx_syn_lane sx_dat_fq sx_itr_adm sx_itr_xq sx_enc_par)
