@@ -147,9 +147,9 @@ sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513
 sx_dat_bank   4,307   1       1,884   31.5   792     40.4   1,128   18.1   4,295   0    15.5   3.5   final
 sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8   final
 sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5   final
-sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   final
+sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   older
 sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4   final
-sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   final
+sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   older
 sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3   older
 sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8   final
 sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9   final
@@ -173,12 +173,24 @@ slack is +30.5 ps at BC and its worst recovery slack +1,323 ps at WC
 measured with an earlier false path from rst_n, so its slacks leave out
 those checks.
 
-The two rows on older RTL differ from this tree as follows. sx_aln_rx
+The rows on older RTL differ from this tree as follows. sx_aln_rx
 predates the 11 copies of its byte offset register (891 more cells as
 mapped). sx_itr_xq predates the copy of the write pointer in each entry.
-A repeat of sx_itr_xq on this tree was stopped three times, in global
-and detailed routing, when the shared machine had less than 3 GB of
-memory left. sx_aln_rx was not repeated for lack of time.
+sx_itr_adm predates the removal of its checks against the time left in
+the half-iteration, and sx_itr_sched the removal of the time-left output
+that fed them.
+
+A repeat of sx_itr_xq on this tree was stopped three times, in global and
+detailed routing, when the shared machine had less than 3 GB of memory
+left. A fourth run, with two cores beside the sx_enc_par run of section 5,
+reached 90 % of the first detailed-routing pass with 5,315 violations at
+3.8 GB and was stopped after 2 hours 9 minutes, when the two layouts
+together passed the 11 GB they were given. That is its best figure. After
+global routing it had 12,511 instances at 41.5 % utilization, a worst
+setup slack of +410.7 ps and a worst hold slack of +34.7 ps over both
+corners (the flow's global-routing metrics), and no hold buffer had been
+added. sx_aln_rx, sx_itr_adm and sx_itr_sched were
+not repeated for lack of time.
 
 5 Units not laid out
 ====================
