@@ -259,7 +259,6 @@ sx_enc_buf          21,917      not run. Above 15,000 cells a unit is laid
                                 taken until the end of the time available.
 sx_enc_solve        21,300      not run, as sx_enc_buf
 sx_lif_rxq          4,478       not run, as sx_enc_buf (section 7.4)
-sx_lif_lane         2,738       not run, as sx_enc_buf
 sx_lif_dsk          1,877       not run, as sx_enc_buf
 sx_lif_rxm          6,752       not run, as sx_enc_buf
 sx_lif_tx           24,225      not run, as sx_enc_buf
