@@ -35,6 +35,20 @@ ENC_SIM_JOBS   ?= $(SX_JOBS)
 export SX_JOBS TB_JOBS ITR_JOBS DAT_JOBS XCHK_JOBS ALN_JOBS ILVSYN_JOBS ENC_BUILD_JOBS ENC_SIM_JOBS
 
 # -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Verilator's makefiles put OBJCACHE in front of every C++ compile. The tree
+# copies of coverage and of the mutant rows inherit the cache of this tree
+# from the environment. Paths below CCACHE_BASEDIR are hashed relative to the
+# compile directory, so a copy hits on every file its change left alone.
+SX_CCACHE ?= $(shell command -v ccache)
+ifneq ($(SX_CCACHE),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
+# -----------------------------------------------------------------------------
 # CI target lists
 # -----------------------------------------------------------------------------
 # A further top joins CI from its own fragment, one line per list, for

@@ -24,6 +24,10 @@ fi
 export MAKEFLAGS
 unset MFLAGS MAKELEVEL
 
+# The copies compile through the cache of this tree
+export CCACHE_DIR=${CCACHE_DIR:-${root}/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-${root}}
+
 # Unit tests of make test that simulate the RTL with Verilator, and a subset
 # of its top-level tests. test-xprop runs on Icarus and the table, code and
 # model checks simulate no RTL, so they are not measured. The top-level

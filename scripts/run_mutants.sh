@@ -63,6 +63,10 @@ fi
 export MAKEFLAGS
 unset MFLAGS MAKELEVEL
 
+# The copies compile through the cache of this tree
+export CCACHE_DIR=${CCACHE_DIR:-${root}/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-${root}}
+
 # Build parallelism inside each copy. The reference runs keep the caller's
 # settings, because Verilator rebuilds a bench whose options changed.
 caller_jobs=$(env | grep -E '^(TB|ITR|DAT|XCHK|ALN|ILVSYN|ENC_BUILD|ENC_SIM)_JOBS=' || true)
