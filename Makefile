@@ -68,7 +68,9 @@ include dv/model/model.mk
 include dv/units/bdc/bdc.mk
 include dv/units/bdc_smoke/bdc_smoke.mk
 include dv/units/itr/itr.mk
-DAT_ROOT := $(CURDIR)
+# Relative source paths keep the generated C++ of a tree copy equal to that
+# of this tree, so the compiler cache serves the copies of the mutant rows
+DAT_ROOT := .
 include dv/units/dat/dat.mk
 include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
