@@ -58,8 +58,10 @@ CI_ELAB  := elab-sx_top
 CI_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
             test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk tb-test
 
-# Unit tests whose builds the mutant runner reuses for its reference runs
+# Unit tests whose builds the mutant runner reuses for its reference runs.
+# test-enc-late shares the build of test-enc, so it joins their group.
 MUTANT_BASE_TESTS := test-bdc test-ilvsyn test-itr test-dat test-enc test-aln test-csr
+MUTANT_BASE_GROUP := $(MUTANT_BASE_TESTS) test-enc-late
 
 # -----------------------------------------------------------------------------
 # Unit and top-level test fragments
@@ -86,10 +88,21 @@ CI_TESTS += test-lif
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
         lint-sx_top elab-sx_top
 
-# Every step starts at once and shares the jobserver. The mutant runner
-# waits for the unit tests, because it reruns their builds in this tree.
-ci: lint elab test formal coverage mutants
+# Every step starts at once and shares the jobserver. Make starts the recipe
+# of a target whose prerequisites have finished only on its next pass over
+# the goals, after it has started every other step, and with few cores that
+# pass ends late. The mutant runner, the longest chain, must wait for the
+# unit tests whose builds it reruns, so it gets them from a sub-make of its
+# own and is listed first. Every test of make test runs once.
+ci: lint elab ci-mutants coverage formal ci-tests
 	@echo "ci: lint, elab, test, formal, coverage and mutants passed"
+
+.PHONY: ci-mutants ci-tests
+
+ci-mutants:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory mutants test-enc-late
+
+ci-tests: $(filter-out $(MUTANT_BASE_GROUP),$(CI_TESTS))
 
 lint: $(CI_LINT)
 
