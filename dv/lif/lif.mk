@@ -26,11 +26,13 @@ LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_p
                   $(LIF_DIR)/tb/sx_lif_tb_pkg.sv
 LIF_TB_DEPS    := $(LIF_PKGS) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
 
+# C++ levels of the top-level benches: run-once code at -O0, the rest at -O1
 LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
                   --timescale 1ps/1fs --output-split-cfuncs 5000 \
                   -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(LIF_BUILD_JOBS) \
                   $(LIF_INC) -I$(LIF_DIR)/tb \
-                  -CFLAGS "-O2 -I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)"
+                  -CFLAGS "-I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)" \
+                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 LIF_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+10000000
 
 LIF_TB         := $(LIF_BUILD)/tb/Vsx_lif_tb
