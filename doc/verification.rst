@@ -63,8 +63,18 @@ those of the coverage runs and of the mutant rows, joins the jobserver of
 that make, so the compile jobs of all builds share the same slots. SX_JOBS
 also sets the number of C++ groups of each bench. The proofs run a quarter
 of SX_JOBS at a time, and coverage and the mutant runner each run half as
-many tests or rows in parallel. The mutant runner starts once the unit
-tests whose builds it reuses have passed.
+many tests or rows in parallel.
+
+Make starts the recipe of a target whose prerequisites have just finished
+only on its next pass over the goals, after it has started every other
+step. With 2 jobs the first pass of the earlier ``ci`` rule lasted 26
+minutes, and ``test-bdc``, the runs of ``test-dat``, ``test-aln`` and
+``test-csr`` and the mutant runner waited for it. ``ci`` therefore lists
+the mutant runner first, as ``ci-mutants``. This target runs a sub-make of
+its own for the unit tests whose builds the runner reuses, for
+``test-enc-late``, which shares the encoder build, and for the runner,
+which starts as soon as those tests have passed. ``ci-tests`` holds the
+other tests of ``make test``, so every test still runs exactly once.
 
 A further top joins CI from its own makefile fragment, included by the
 Makefile, with one line per list: ``CI_LINT``, ``CI_ELAB`` and
@@ -107,9 +117,51 @@ The builds of ``make test`` that carry more than one test are listed below.
 
 The top-level benches were compiled at -O2 before. The loop test took
 13.7 s of CPU time on the -O1 build against 15.0 s on the -O2 build, so
-the lower level costs the long tests nothing. Coverage builds its own
-instrumented copy of every bench at -O0. The runs of the mutant runner
-without a mutant use the builds of ``make test`` in the working tree.
+the lower level costs the long tests nothing. The two line interface
+benches were compiled at -O2 throughout and now use the levels of the
+top-level benches. Coverage builds its own instrumented copy of every bench
+at -O0. The runs of the mutant runner without a mutant use the builds of
+``make test`` in the working tree.
+
+The small unit benches keep their levels, because their C++ compile is
+mostly the Verilator headers and run-time library. The aligner bench took
+56.4 s of CPU time to build at -O0 against 52.7 s at the default -Os
+(``make build-aln``), and its run took 14.1 s against 3.3 s (``test-aln``).
+
+All Verilator C++ is compiled through ccache. ``.ci/run`` installs it with
+apt-get and fails without it, and the Makefile sets OBJCACHE to ccache
+whenever ccache is on PATH. The cache is placed in ``build/ccache`` of the
+clone (CCACHE_DIR), starts empty in every clone, and is inherited by the
+tree copies of coverage and of the mutant rows. CCACHE_BASEDIR is the clone,
+so the include paths of a copy hash the same as those of the working tree.
+A hit returns the object file that the same compiler made from the same
+preprocessed source and flags, so a miss costs time and never changes a
+result. The figures below were measured on the sx_bdc and aligner benches
+in tree copies with one shared cache.
+
+.. list-table:: CPU time of a bench build with the compiler cache (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Empty cache
+     - Copy of the same tree
+     - Copy with one mutant
+   * - ``make build-bdc``
+     - 34.1
+     - 3.8
+     - 11.6 (m01)
+   * - ``make build-aln``
+     - 52.7
+     - 4.9
+     - not measured
+
+Verilator writes the path of each source file into the C++ of every
+assertion, so a copy hits only where the paths are the same. The sx_dat
+benches are therefore built from relative paths. The benches of
+``test-ilvsyn``, ``test-itr``, ``test-enc`` and ``test-bdc-smoke`` are
+built by their own scripts from absolute paths, and in a mutant copy the
+files that hold their assertions are compiled again.
 
 2.2 Mutant tests
 ----------------
