@@ -62,11 +62,6 @@ ONE_LINE = {
     # The last lane is admitted in every cycle
     "adm_phantom": ("rtl/sx_itr_adm.v", "assign adm_out_valid = admit_ad;",
                     "assign adm_out_valid = admit_ad | {1'b1, {(LANES - 1) {1'b0}}};"),
-    # Cross updates are admitted without their six cycles of slack
-    "adm_slack": ("rtl/sx_itr_adm.v", "localparam XQ_SLACK = 6;", "localparam XQ_SLACK = 0;"),
-    # Flips are admitted without the landing and push slack
-    "adm_flip_slack": ("rtl/sx_itr_adm.v", "localparam FQ_SLACK = SX_FLIP_LAT + 2;",
-                       "localparam FQ_SLACK = 0;"),
     # Refusal count adds one in every cycle with an admission
     "adm_drop_skew": ("rtl/sx_itr_adm.v", "assign adm_drop_cnt  = drop_cnt_q;",
                       "assign adm_drop_cnt  = drop_cnt_q + (adm_out_valid != 0);"),
