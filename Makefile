@@ -241,8 +241,13 @@ formal-long:
 formal-sx_%:
 	bash scripts/run_formal.sh --only sx_$*
 
+# Coverage benches at -O1. At -O0 the top-level loop test ran for 196 s of
+# CPU time, and the aligner test ran 6.7 times longer than at -O1 with the
+# same coverage data, which outweighs the longer compile.
+SX_COV_OPT ?= -O1
+
 coverage:
-	bash scripts/run_coverage.sh
+	SX_COV_OPT=$(SX_COV_OPT) bash scripts/run_coverage.sh
 
 mutants: | $(MUTANT_BASE_TESTS)
 	bash scripts/run_mutants.sh
