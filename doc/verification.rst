@@ -224,9 +224,113 @@ below.
 
 ``make ci`` is meant to finish within 25 minutes on an idle machine with 8
 cores and within 100 minutes on 2 cores, under the CI limit of 120
-minutes. From a clean clone with an empty HOME, ``.ci/run`` on this tree
-took 1,590 s (26 minutes 30 seconds) on 8 cores of an otherwise idle
-machine, every step passing. The time on 2 cores has not been measured.
+minutes. From a clean clone with an empty HOME, ``.ci/run`` took 1,590 s
+(26 minutes 30 seconds) on 8 cores of an otherwise idle machine, every
+step passing, on the tree before the compiler cache, the order of section
+2 and the C++ levels of section 2.1. That time has not been measured again.
+
+The same ``.ci/run`` on that tree was run on 2 cores (``taskset -c 0,1``)
+of the shared machine. Its make started the coverage runs, the last step
+of its first pass, at 1,558 s, started the build of ``test-bdc`` at
+2,065 s and the mutant runner at 4,411 s. At 7,245 s it was still running
+the top-level coverage tests, 6 of 17 done, so the tree before these
+changes exceeds the CI limit of 120 minutes on 2 cores. In that run each
+top-level coverage test took 199 to 388 s, and each row of the mutant
+runner 32 to 214 s, one at a time.
+
+``.ci/run`` on this tree was run with 2 jobs (OMP_NUM_THREADS=2, so that
+nproc gives 2) on cores 2 to 7 of the shared machine, at a load average of
+17 to 33. The mutant runner started after about 1,650 s. The run was
+stopped at 4,476 s, before the end, with 19 of the 28 live mutant rows
+killed or proved equivalent and the two top-level builds and 3 unit tests
+of coverage done, so no whole-run figure exists for the tree after these
+changes. The CPU times of the steps it finished are listed below against a
+run of the tree before the changes (``SX_JOBS=2 make -j2 ci`` on cores 2 to
+7 at a load average of 12 to 23, stopped after the unit tests). The jobs
+whose work did not change (``lint-sx_top``, ``elab-sx_top`` and
+``test-ilvsyn``) took 1.34 to 1.40 times as much CPU time in the second
+run, because of the higher load.
+
+.. list-table:: CPU time of the steps of make ci with 2 jobs (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Before
+     - After
+     - After / 1.38
+   * - ``lint``
+     - 31.2
+     - 44.0
+     - 31.9
+   * - ``elab``
+     - 70.3
+     - 95.2
+     - 69.0
+   * - ``test-ilvsyn``
+     - 136.6
+     - 189.1
+     - 137.0
+   * - ``test-itr``
+     - 334.9
+     - 386.9
+     - 280.4
+   * - ``test-dat``, builds and lint
+     - 234.1
+     - 218.7
+     - 158.5
+   * - ``test-enc``
+     - 135.5
+     - 104.9
+     - 76.0
+   * - ``build-aln``
+     - 67.2
+     - 43.7
+     - 31.7
+   * - ``build-csr``
+     - 84.7
+     - 63.3
+     - 45.9
+
+The mutant rows ran one at a time in both 2-core runs. Their wall-clock
+times are listed below. The eqy proof of m14 compiles nothing and took
+2.5 times as long in the second run, which gives the load difference.
+m11 ran beside the runs without a mutant and is left out.
+
+.. list-table:: Wall-clock time of the mutant rows on 2 cores (s)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Before, ``.ci/run`` on cores 0 and 1
+     - After, 2 jobs on cores 2 to 7
+   * - m14 (eqy)
+     - 120
+     - 303
+   * - m01 to m04 (``test-bdc``)
+     - 32 to 38
+     - 23 to 28
+   * - m05, m06, m07, m10 (``test-ilvsyn-syn``)
+     - 98 to 105
+     - 83 to 92
+   * - m15, m33, m34 (``test-itr-pair44``)
+     - 135 to 186
+     - 69 to 147
+   * - m17, m18, m35, m36 (``test-dat-unit``)
+     - 168 to 214
+     - 190 to 367
+   * - m20, m21 (``test-enc``)
+     - 114 to 124
+     - 156 to 181
+
+The largest cost left is the top-level coverage tests. The loop test took
+195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
+against 13.7 s on the -O1 build of ``make test``. The aligner bench built
+for coverage took 61.2 s to compile and 19.8 s to run at -O0, and 87.7 s
+and 3.0 s at -O1, and both runs wrote the same coverage data. The coverage
+benches are therefore built at -O1 (SX_COV_OPT in the Makefile). Its
+effect on a whole run has not been measured.
+
 The runs below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
 completed every step. The previous flow, with four compile jobs per build, eight
