@@ -115,12 +115,19 @@ The builds of ``make test`` that carry more than one test are listed below.
        ``test-enc-late``
      - -O1, run-once code -O0
 
-The top-level benches were compiled at -O2 before. The loop test took
-13.7 s of CPU time on the -O1 build against 15.0 s on the -O2 build, so
-the lower level costs the long tests nothing. The two line interface
-benches were compiled at -O2 throughout and now use the levels of the
-top-level benches. Coverage builds its own instrumented copy of every bench
-at -O0. The runs of the mutant runner without a mutant use the builds of
+The top-level benches were compiled at -O2 before. The loop test took 13.7
+s of CPU time on the -O1 build against 15.0 s on the -O2 build, so the
+lower level costs the long tests nothing. The two line interface benches
+were compiled at -O2 throughout and now use the levels of the top-level
+benches. The loop bench of ``test-lif`` took 1,251 s of CPU time to build
+at -O2 and 567 s at the lower levels, both without the compiler cache, and
+``lif-li3`` ran for 52.5 s and 44.9 s on them. ``lif-loop`` and ``lif-li1``
+ran for 42.5 s and 47.1 s at the lower levels. On this tree ``lif-li3``
+fails at both levels, on a_rd_level_bound and a_rd_empty_after_reset of
+sx_lif_afifo_chk, although it passed in the 2-core run of section 2.3 on
+the tree before the latest line interface changes. Coverage builds its own
+instrumented copy of every bench, at -O1 since the measurement of section
+2.3. The runs of the mutant runner without a mutant use the builds of
 ``make test`` in the working tree.
 
 The small unit benches keep their levels, because their C++ compile is
