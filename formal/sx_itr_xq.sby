@@ -14,13 +14,14 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
-cover: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
-lanes12: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
+prove: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
+cover: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
+lanes12: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
 prep -top sx_itr_xq_fv
 memory_map
 opt -fast
 
 [files]
 ../rtl/sx_itr_xq.v
+sx_itr_xq_contract.sv
 sx_itr_xq_fv.sv

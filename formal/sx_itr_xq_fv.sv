@@ -56,45 +56,12 @@ module sx_itr_xq_fv #(
   );
 
   // ===========================================================================
-  // Legal pushes
-  // ===========================================================================
-
-  // Admission ranks the lanes of one bank by lane order, refuses rank
-  // PUSH_MAX and above, and checks room against the count of the previous
-  // cycle with a reserve of PUSH_MAX.
-  logic [COUNT_W-1:0] count_prev_q;
-
-  always @(posedge clk) begin
-    count_prev_q <= rst_n ? xq_count : {COUNT_W{1'b0}};
-  end
-
-  always @* begin : p_legal
-    integer i;
-    integer j;
-
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (xq_push[i]) begin
-        assume (xq_push_rank[RANK_W*i+:RANK_W] < PUSH_MAX);
-        assume (count_prev_q + PUSH_MAX + xq_push_rank[RANK_W*i+:RANK_W] < DEPTH);
-        for (j = 0; j < i; j = j + 1) begin
-          if (xq_push[j]) begin
-            assume (xq_push_rank[RANK_W*j+:RANK_W] < xq_push_rank[RANK_W*i+:RANK_W]);
-          end
-        end
-      end
-    end
-    if (!rst_n) begin
-      assume (xq_push == {LANES{1'b0}});
-    end
-  end
-
-  // ===========================================================================
   // Tracked entries
   // ===========================================================================
 
-  // Two symbolic values, each pushed at most once. Every other push carries
-  // a different value, so a pop of either value is that entry. The values
-  // are free inputs held constant out of reset.
+  // Two symbolic values, each followed by its own copy of the FIFO contract.
+  // The contract assumes legal pushes and proves the count bounds and the
+  // turn of its tracked entry.
   logic [WIDTH-1:0] track_a_q;
   logic [WIDTH-1:0] track_b_q;
 
@@ -103,102 +70,71 @@ module sx_itr_xq_fv #(
     track_b_q <= track_b;
   end
 
-  logic               pop;
-  logic               push_a;
-  logic               push_b;
-  logic [ RANK_W-1:0] rank_a;
-  logic [ RANK_W-1:0] rank_b;
+  always @* begin
+    assume (track_a != track_b);
+  end
+
+  sx_itr_xq_contract #(
+      .LANES    (LANES),
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .PUSH_MAX (PUSH_MAX),
+      .GUARANTEE(1)
+  ) u_track_a (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .xq_push     (xq_push),
+      .xq_push_rank(xq_push_rank),
+      .xq_push_data(xq_push_data),
+      .xq_count    (xq_count),
+      .xq_pop_valid(xq_pop_valid),
+      .xq_pop_data (xq_pop_data),
+      .track       (track_a)
+  );
+
+  sx_itr_xq_contract #(
+      .LANES    (LANES),
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .PUSH_MAX (PUSH_MAX),
+      .GUARANTEE(1)
+  ) u_track_b (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .xq_push     (xq_push),
+      .xq_push_rank(xq_push_rank),
+      .xq_push_data(xq_push_data),
+      .xq_count    (xq_count),
+      .xq_pop_valid(xq_pop_valid),
+      .xq_pop_data (xq_pop_data),
+      .track       (track_b)
+  );
+
   logic [        1:0] state_a_q;
   logic [        1:0] state_b_q;
   logic [AHEAD_W-1:0] ahead_a_q;
   logic [AHEAD_W-1:0] ahead_b_q;
-  logic               due_a_q;
-  logic               due_b_q;
+  logic               push_a;
+  logic               push_b;
+  logic [ RANK_W-1:0] rank_a;
+  logic [ RANK_W-1:0] rank_b;
   logic               b_after_a_q;
 
-  assign pop = (xq_count != {COUNT_W{1'b0}});
+  assign state_a_q = u_track_a.state_q;
+  assign state_b_q = u_track_b.state_q;
+  assign ahead_a_q = u_track_a.ahead_q;
+  assign ahead_b_q = u_track_b.ahead_q;
+  assign push_a    = u_track_a.push_track;
+  assign push_b    = u_track_b.push_track;
+  assign rank_a    = u_track_a.rank_track;
+  assign rank_b    = u_track_b.rank_track;
 
-  always @* begin : p_track_push
-    integer i;
-
-    push_a = 1'b0;
-    push_b = 1'b0;
-    rank_a = {RANK_W{1'b0}};
-    rank_b = {RANK_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (xq_push[i] && xq_push_data[WIDTH*i+:WIDTH] == track_a) begin
-        push_a = 1'b1;
-        rank_a = xq_push_rank[RANK_W*i+:RANK_W];
-      end
-      if (xq_push[i] && xq_push_data[WIDTH*i+:WIDTH] == track_b) begin
-        push_b = 1'b1;
-        rank_b = xq_push_rank[RANK_W*i+:RANK_W];
-      end
-    end
-  end
-
-  always @* begin : p_track_legal
-    integer i;
-    integer j;
-
-    assume (track_a != track_b);
-    if (rst_n) begin
-      assume (track_a == track_a_q);
-      assume (track_b == track_b_q);
-    end
-    for (i = 0; i < LANES; i = i + 1) begin
-      for (j = 0; j < i; j = j + 1) begin
-        if (xq_push[i] && xq_push[j]) begin
-          assume (xq_push_data[WIDTH*i+:WIDTH] != xq_push_data[WIDTH*j+:WIDTH] ||
-                  (xq_push_data[WIDTH*i+:WIDTH] != track_a &&
-                   xq_push_data[WIDTH*i+:WIDTH] != track_b));
-        end
-      end
-    end
-    if (state_a_q != TR_IDLE) begin
-      assume (!push_a);
-    end
-    if (state_b_q != TR_IDLE) begin
-      assume (!push_b);
-    end
-  end
-
-  // Entries ahead of a tracked one, holes included, count down with pops
+  // Set when b is pushed after a, or behind it in the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_a_q   <= TR_IDLE;
-      state_b_q   <= TR_IDLE;
-      ahead_a_q   <= {AHEAD_W{1'b0}};
-      ahead_b_q   <= {AHEAD_W{1'b0}};
-      due_a_q     <= 1'b0;
-      due_b_q     <= 1'b0;
       b_after_a_q <= 1'b0;
-    end else begin
-      due_a_q <= pop && state_a_q == TR_QUEUED && ahead_a_q == {AHEAD_W{1'b0}};
-      due_b_q <= pop && state_b_q == TR_QUEUED && ahead_b_q == {AHEAD_W{1'b0}};
-
-      if (push_a) begin
-        state_a_q <= TR_QUEUED;
-        ahead_a_q <= xq_count - pop + rank_a;
-      end else if (state_a_q == TR_QUEUED && pop) begin
-        if (ahead_a_q == {AHEAD_W{1'b0}}) begin
-          state_a_q <= TR_POPPED;
-        end else begin
-          ahead_a_q <= ahead_a_q - 1'b1;
-        end
-      end
-
-      if (push_b) begin
-        state_b_q   <= TR_QUEUED;
-        ahead_b_q   <= xq_count - pop + rank_b;
-        b_after_a_q <= (state_a_q != TR_IDLE) || (push_a && rank_a < rank_b);
-      end else if (state_b_q == TR_QUEUED && pop) begin
-        if (ahead_b_q == {AHEAD_W{1'b0}}) begin
-          state_b_q <= TR_POPPED;
-        end else begin
-          ahead_b_q <= ahead_b_q - 1'b1;
-        end
-      end
+    end else if (push_b) begin
+      b_after_a_q <= (state_a_q != TR_IDLE) || (push_a && rank_a < rank_b);
     end
   end
 
@@ -217,10 +153,6 @@ module sx_itr_xq_fv #(
       // No overflow
       a_no_overflow : assert (xq_count <= DEPTH);
 
-      // Each tracked entry leaves exactly once, at its turn, with its data
-      a_a_popped_on_turn : assert (pop_a == due_a_q);
-      a_b_popped_on_turn : assert (pop_b == due_b_q);
-
       // Order kept between the two tracked entries
       a_order : assert (!(pop_b && b_after_a_q) || state_a_q == TR_POPPED);
 
@@ -234,11 +166,8 @@ module sx_itr_xq_fv #(
   // Induction invariants
   // ===========================================================================
 
-  // Pointers agree with the count, the count keeps the admission reserve,
-  // and the window from the read pointer holds each tracked value only at
-  // its own place.
-  logic [AHEAD_W-1:0] window_a;
-  logic [AHEAD_W-1:0] window_b;
+  // Pointers agree with the count, and the window from the read pointer
+  // holds each tracked value only at its own place.
   logic [AHEAD_W-1:0] wr_expect;
 
   assign wr_expect = u_dut.rd_ptr_q + xq_count;
@@ -248,16 +177,8 @@ module sx_itr_xq_fv #(
     integer slot;
 
     if (rst_n) begin
-      a_state_a : assert (state_a_q != 2'd3);
-      a_state_b : assert (state_b_q != 2'd3);
       a_ptr_count : assert (u_dut.wr_ptr_q == wr_expect % DEPTH);
       a_ptr_range : assert (u_dut.rd_ptr_q < DEPTH && u_dut.wr_ptr_q < DEPTH);
-      a_count_step : assert (xq_count + (count_prev_q != 0) <= count_prev_q + PUSH_MAX);
-      a_count_reserve : assert (xq_count <= DEPTH - 2);
-      a_a_queued : assert (state_a_q != TR_QUEUED || ahead_a_q < xq_count);
-      a_b_queued : assert (state_b_q != TR_QUEUED || ahead_b_q < xq_count);
-      a_due_a : assert (!due_a_q || state_a_q == TR_POPPED);
-      a_due_b : assert (!due_b_q || state_b_q == TR_POPPED);
       a_ab_rank :
       assert (!(b_after_a_q && state_b_q == TR_QUEUED) ||
                           state_a_q == TR_POPPED || (state_a_q == TR_QUEUED && ahead_a_q < ahead_b_q));
