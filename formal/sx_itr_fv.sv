@@ -158,8 +158,8 @@ module sx_itr_fv #(
   assign xq_count    = u_itr.xq_count;
   assign sched_state = u_itr.u_sched.state_q;
   assign sched_step  = u_itr.u_sched.step_q;
-  assign sched_left  = u_itr.u_sched.left_q;
-  assign sched_code  = u_itr.u_sched.half_q[0];
+  assign sched_left  = u_itr.u_sched.sched_left;
+  assign sched_code  = u_itr.u_sched.sched_code;
 
   // Occupancy and time left that the admission stage saw
   logic [16*5-1:0] count_prev_q;
@@ -255,7 +255,37 @@ module sx_itr_fv #(
     end
   end
 
-`ifndef SX_ITR_FV_OWN
+  // ===========================================================================
+  // FIFO contracts
+  // ===========================================================================
+
+  // The pushes of every bank must be legal for its FIFO, and each FIFO
+  // keeps its count bounds and pops the tracked pair at its turn only.
+  genvar xq_bank;
+
+  generate
+    for (xq_bank = 0; xq_bank < 16; xq_bank = xq_bank + 1) begin : g_xq_contract
+      sx_itr_xq_contract #(
+          .LANES    (NF),
+          .WIDTH    (XQ_W),
+          .DEPTH    (DEPTH),
+          .PUSH_MAX (PUSH_MAX),
+          .GUARANTEE(0)
+      ) u_contract (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .xq_push     (u_itr.g_xq[xq_bank].bank_push),
+          .xq_push_rank(adm_rank),
+          .xq_push_data(u_itr.xq_data),
+          .xq_count    (xq_count[5*xq_bank+:5]),
+          .xq_pop_valid(u_itr.xq_pop_valid[xq_bank]),
+          .xq_pop_data (u_itr.xq_pop_data[XQ_W*xq_bank+:XQ_W]),
+          .track       ({track_row, track_delta})
+      );
+    end
+  endgenerate
+
+`ifdef SX_ITR_FV_CROSS
 
   // ===========================================================================
   // Properties
@@ -296,6 +326,10 @@ module sx_itr_fv #(
       a_update_in_half :
       assert (!track_update ||
               (sched_state == ST_HALF && sched_code == track_code_q && sched_left >= 3));
+
+      // The syndrome store takes no read or write-back on the lane of the
+      // update in the same cycle
+      a_update_apart : assert (!track_update || !(itr_rd_req[track_lane] || itr_wb_req[track_lane]));
     end
   end
 
@@ -422,7 +456,12 @@ module sx_itr_fv #(
           for (stage = 0; stage < OWN_STAGES; stage = stage + 1) begin
             if (stage_slots[stage] != 3'd0) begin
               assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
+              assert (stage_code[stage] == sched_code);
             end
+          end
+          if (wb_expect_q[engine_wb]) begin
+            assert (wb_lane_q[engine_wb][4] == sched_code && sched_state == ST_HALF &&
+                    sched_step != 0);
           end
         end
       end
@@ -453,6 +492,27 @@ module sx_itr_fv #(
       end
     end
   endgenerate
+
+  // Reads and write-backs in a half-iteration are of its own code, and
+  // write-backs never leave it. Every row lies in the bank of its lane.
+  always @* begin : p_syn_ports
+    integer lane;
+
+    if (rst_n) begin
+      for (lane = 0; lane < 32; lane = lane + 1) begin
+        if (itr_wb_req[lane]) begin
+          assert (sched_state == ST_HALF && sched_step != 0 && lane[4] == sched_code);
+          assert (itr_wb_row[9*lane+:4] == lane[3:0]);
+        end
+        if (itr_rd_req[lane]) begin
+          assert (itr_rd_row[9*lane+:4] == lane[3:0]);
+          if (sched_state == ST_HALF && sched_step != 0) begin
+            assert (lane[4] == sched_code);
+          end
+        end
+      end
+    end
+  end
 
 `ifdef SX_ITR_FV_OWN
   // Each write-back holds every admitted own contribution of its word once
@@ -605,69 +665,26 @@ module sx_itr_fv #(
     end
   end
 
-`ifndef SX_ITR_FV_OWN
-
-  // Each bank FIFO keeps its pointers, count and reserve, and holds the
-  // tracked pair only at the tracked place
+  // Each bank FIFO is cut to its contract, proved on sx_itr_xq. The
+  // contract of the tracked bank follows the tracked pair, and every other
+  // bank never takes it.
   genvar bank;
-  genvar copy;
 
   generate
     for (bank = 0; bank < 16; bank = bank + 1) begin : g_bank
-      // Pointers are four bits and wrap at DEPTH
-      wire [4:0] count;
-      wire [4:0] count_prev;
-      wire [3:0] rd_ptr;
-      wire [3:0] wr_ptr;
-
-      assign count      = xq_count[5*bank+:5];
-      assign count_prev = count_prev_q[5*bank+:5];
-      assign rd_ptr     = u_itr.g_xq[bank].u_xq.rd_ptr_q;
-      assign wr_ptr     = u_itr.g_xq[bank].u_xq.wr_ptr_q;
-
-      always @* begin : p_fifo
-        integer   place;
-        reg [3:0] entry;
-
+      always @* begin
         if (rst_n) begin
-          a_ptr_count : assert (wr_ptr == rd_ptr + count[3:0]);
-          a_count_step : assert (count + (count_prev != 0) <= count_prev + PUSH_MAX);
-          a_count_reserve : assert (count <= DEPTH - 2);
-          for (place = 0; place < DEPTH; place = place + 1) begin
-            entry = rd_ptr + place[3:0];
-            if (bank == track_bank && place < count &&
-                u_itr.g_xq[bank].u_xq.entry_valid_q[entry]) begin
-              assert (u_itr.g_xq[bank].u_xq.entry_q[entry] != {track_row, track_delta} ||
-                      (track_state_q == TR_QUEUED && track_ahead_q == place));
-            end
-            if (bank == track_bank && track_state_q == TR_QUEUED && track_ahead_q == place) begin
-              assert (u_itr.g_xq[bank].u_xq.entry_valid_q[entry] &&
-                      u_itr.g_xq[bank].u_xq.entry_q[entry] == {track_row, track_delta});
-            end
-          end
-          for (place = 0; place < DEPTH; place = place + 1) begin
-            entry = rd_ptr + place[3:0];
-            if (place < count && u_itr.g_xq[bank].u_xq.entry_valid_q[entry]) begin
-              assert (u_itr.g_xq[bank].u_xq.entry_q[entry][SX_SYN_W+:4] == bank);
-            end
-          end
-          if (u_itr.g_xq[bank].u_xq.pop_valid_q) begin
-            a_pop_bank : assert (u_itr.g_xq[bank].u_xq.pop_data_q[SX_SYN_W+:4] == bank);
-          end
           if (bank == track_bank) begin
-            a_popped_value :
-            assert (!(u_itr.g_xq[bank].u_xq.pop_valid_q &&
-                      u_itr.g_xq[bank].u_xq.pop_data_q == {track_row, track_delta}) ||
-                    track_due_q);
-          end
-        end
-      end
-
-      for (copy = 0; copy < DEPTH; copy = copy + 1) begin : g_copy
-        always @* begin
-          if (rst_n) begin
-            a_ptr_copy : assert (u_itr.g_xq[bank].u_xq.g_entry[copy].wr_ptr_copy_q ==
-                                 u_itr.g_xq[bank].u_xq.wr_ptr_q);
+            a_track_link :
+            assert (g_xq_contract[bank].u_contract.state_q ==
+                    (track_state_q == TR_QUEUED ? 2'd1 :
+                     track_state_q == TR_DONE && track_admitted_q ? 2'd2 : 2'd0) &&
+                    (track_state_q != TR_QUEUED ||
+                     track_ahead_q == g_xq_contract[bank].u_contract.ahead_q) &&
+                    track_due_q == g_xq_contract[bank].u_contract.due_q);
+          end else begin
+            a_track_other : assert (g_xq_contract[bank].u_contract.state_q == 2'd0 &&
+                                    !g_xq_contract[bank].u_contract.due_q);
           end
         end
       end
@@ -682,15 +699,17 @@ module sx_itr_fv #(
         a_track_queued : assert (track_admitted_q && track_ahead_q < xq_count[5*track_bank+:5]);
         a_track_half :
         assert (sched_state == ST_HALF && sched_code == track_code_q &&
-                sched_left >= track_ahead_q + 5);
+                sched_left >= track_ahead_q + 5 && sched_step > OFFER);
       end
       if (track_due_q) begin
         a_track_due :
         assert (track_state_q == TR_DONE && track_admitted_q && sched_state == ST_HALF &&
-                sched_code == track_code_q && sched_left >= 4);
+                sched_code == track_code_q && sched_left >= 4 && sched_step > OFFER);
       end
     end
   end
+
+`ifdef SX_ITR_FV_CROSS
 
   // ===========================================================================
   // Reachability
