@@ -17,12 +17,12 @@ prove_task: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-g4_trim0: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=13
-g4_trim1: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=14
-g4_trim2: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=15
-g4_trim3_words3: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
-g16_trim8: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=1 -G GROUP=16 -G DELAY=57
-cover: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
+g4_trim0: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=13
+g4_trim1: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=14
+g4_trim2: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=15
+g4_trim3_words3: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
+g16_trim8: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=1 -G GROUP=16 -G DELAY=57
+cover: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
 prep -top sx_dat_dly_fv
 flatten
 memory_map -formal
@@ -34,4 +34,5 @@ setundef -anyseq
 [files]
 ../rtl/sx_ram_2p.v
 ../rtl/sx_dat_dly.v
+sx_dat_dly_contract.sv
 sx_dat_dly_fv.sv

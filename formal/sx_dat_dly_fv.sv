@@ -8,7 +8,8 @@ module sx_dat_dly_fv #(
     parameter GROUP = 16
 ) (
     input logic             clk,
-    input logic [WIDTH-1:0] dly_in
+    input logic [WIDTH-1:0] dly_in,
+    input logic             take
 );
 
   // ===========================================================================
@@ -48,6 +49,23 @@ module sx_dat_dly_fv #(
       ref_q <= {ref_q[WIDTH*(DELAY-1)-1:0], dly_in};
     end
   end
+
+  // ===========================================================================
+  // Contract
+  // ===========================================================================
+
+  // The tracked-sample form that the receive-core proof relies on
+  sx_dat_dly_contract #(
+      .WIDTH    (WIDTH),
+      .DELAY    (DELAY),
+      .GUARANTEE(1)
+  ) u_contract (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .dly_in (dly_in),
+      .dly_out(dly_out),
+      .take   (take)
+  );
 
   // ===========================================================================
   // Properties
