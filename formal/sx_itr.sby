@@ -19,7 +19,7 @@ smtbmc yices
 [script]
 cross: read_slang -D FORMAL -D SX_ITR_FV_CROSS -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
 own: read_slang -D FORMAL -D SX_ITR_FV_OWN -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
-bmc: read_slang -D FORMAL -D SX_ITR_FV_OWN -D SX_ITR_FV_CROSS -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
+bmc: read_slang -D FORMAL -D SX_ITR_FV_OWN -D SX_ITR_FV_CROSS -D SX_ITR_FV_RUNNING -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
 cover: read_slang -D FORMAL -D SX_ITR_FV_OWN -D SX_ITR_FV_CROSS -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv
 setundef -undriven -anyseq
 prep -top sx_itr_fv

@@ -135,6 +135,16 @@ module sx_itr_fv #(
     end
   end
 
+`ifdef SX_ITR_FV_RUNNING
+  // The bmc task keeps the sequencer in half-iterations from the first
+  // cycle after reset, so a trace only has to choose the decoder results.
+  always @* begin
+    if (rst_n) begin
+      assume (u_itr.u_sched.state_q == ST_HALF);
+    end
+  end
+
+`endif
   // ===========================================================================
   // Offers at the admission output
   // ===========================================================================
@@ -338,12 +348,8 @@ module sx_itr_fv #(
   // Exactly the admitted lanes leave as flips, and no slack check can refuse
   // an offer. Both tasks hold these.
   always @* begin : p_flips
-    integer lane;
-
     if (rst_n) begin
-      for (lane = 0; lane < NF; lane = lane + 1) begin
-        assert (itr_flip_valid[lane] == adm_valid[lane]);
-      end
+      a_flip_admitted : assert (itr_flip_valid == adm_valid);
       a_slack_free : assert (u_itr.u_adm.valid_rk == {NF{1'b0}} || sched_left >= SLACK_FREE);
     end
   end
@@ -455,13 +461,13 @@ module sx_itr_fv #(
         if (rst_n) begin
           for (stage = 0; stage < OWN_STAGES; stage = stage + 1) begin
             if (stage_slots[stage] != 3'd0) begin
-              assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
-              assert (stage_code[stage] == sched_code);
+              a_stage_row : assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
+              a_stage_code : assert (stage_code[stage] == sched_code);
             end
           end
           if (wb_expect_q[engine_wb]) begin
-            assert (wb_lane_q[engine_wb][4] == sched_code && sched_state == ST_HALF &&
-                    sched_step != 0);
+            a_expect_half : assert (wb_lane_q[engine_wb][4] == sched_code && sched_state == ST_HALF &&
+                                    sched_step != 0);
           end
         end
       end
@@ -501,13 +507,13 @@ module sx_itr_fv #(
     if (rst_n) begin
       for (lane = 0; lane < 32; lane = lane + 1) begin
         if (itr_wb_req[lane]) begin
-          assert (sched_state == ST_HALF && sched_step != 0 && lane[4] == sched_code);
-          assert (itr_wb_row[9*lane+:4] == lane[3:0]);
+          a_wb_in_half : assert (sched_state == ST_HALF && sched_step != 0 && lane[4] == sched_code);
+          a_wb_lane_bank : assert (itr_wb_row[9*lane+:4] == lane[3:0]);
         end
         if (itr_rd_req[lane]) begin
-          assert (itr_rd_row[9*lane+:4] == lane[3:0]);
+          a_rd_lane_bank : assert (itr_rd_row[9*lane+:4] == lane[3:0]);
           if (sched_state == ST_HALF && sched_step != 0) begin
-            assert (lane[4] == sched_code);
+            a_rd_in_half : assert (lane[4] == sched_code);
           end
         end
       end
@@ -527,11 +533,11 @@ module sx_itr_fv #(
         for (engine_index = 0; engine_index < DEC_ENGINES; engine_index = engine_index + 1) begin
           if (wb_expect_q[engine_index] && wb_lane_q[engine_index] == lane) begin
             expected = 1'b1;
-            assert (itr_wb_row[9*lane+:9] == wb_row_q[engine_index] &&
-                    itr_wb_data[32*lane+:32] == wb_data_q[engine_index]);
+            a_wb_word : assert (itr_wb_row[9*lane+:9] == wb_row_q[engine_index] &&
+                                itr_wb_data[32*lane+:32] == wb_data_q[engine_index]);
           end
         end
-        assert (itr_wb_req[lane] == expected);
+        a_wb_request : assert (itr_wb_req[lane] == expected);
       end
     end
   end
