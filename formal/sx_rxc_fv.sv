@@ -125,6 +125,20 @@ module sx_rxc_fv #(
     end
   end
 
+`ifdef SX_RXC_FV_TAKE_FIRST
+  // The bmc task takes its pair in the first cycle after reset. With the
+  // counters then fixed, a trace to the output is a plain unrolling.
+  logic started_q;
+
+  always @(posedge clk) begin
+    started_q <= rst_n;
+  end
+
+  always @* begin
+    assume (take == (rst_n && !started_q));
+  end
+
+`endif
   // ===========================================================================
   // Delay line contract
   // ===========================================================================
