@@ -1,6 +1,7 @@
 [tasks]
 prove prove_task
 lanes12 prove_task
+width41 prove_task
 cover
 
 [options]
@@ -17,6 +18,7 @@ smtbmc bitwuzla
 prove: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
 cover: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
 lanes12: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
+width41: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6 -G WIDTH=41
 prep -top sx_itr_xq_fv
 memory_map
 opt -fast
