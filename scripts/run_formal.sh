@@ -24,14 +24,19 @@ proofs=(
   "sx_dat_dly g4_trim2"
   "sx_dat_dly g4_trim3_words3"
   "sx_dat_dly cover"
+  "sx_itr_sched rows32"
+  "sx_itr_sched shipped"
   "sx_itr own"
+  "sx_itr cross"
+  "sx_itr cover"
+  "sx_rxc prove"
+  "sx_aln_rx prove"
 )
 
-# Shipped sizes and the cross task of sx_itr, too slow for the main table
+# Shipped sizes, too slow for the main table
 long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
-  "sx_itr cross"
 )
 
 # Line interface FIFO and deskew
@@ -99,11 +104,13 @@ prove() {
   echo "${status} $(($(date +%s) - start))" > "${dir}.result"
 }
 
-# The two longest proofs start first
+# The longest proofs start first
 launch=()
 for entry in "${proofs[@]}"; do
   case "${entry}" in
-    "sx_dat_fq prove" | "sx_itr_adm prove") launch=("${entry}" "${launch[@]}") ;;
+    "sx_dat_fq prove" | "sx_itr_adm prove" | "sx_itr own" | "sx_itr cross" | "sx_rxc prove")
+      launch=("${entry}" "${launch[@]}")
+      ;;
     *) launch+=("${entry}") ;;
   esac
 done
