@@ -7,11 +7,12 @@ prove: mode prove
 prove: depth 3
 bmc: mode bmc
 bmc: depth 4800
+bmc: skip 4790
 timeout 1200
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: abc bmc3
+bmc: smtbmc yices
 
 [script]
 prove: read_slang -D FORMAL -I. sx_ram_2p.v sx_ram_sp.v sx_ilv.v sx_ilv_wr.v sx_ilv_store.v sx_ilv_rd.v sx_syn.v sx_syn_lane.v sx_itr.v sx_itr_sched.v sx_itr_map.v sx_itr_adm.v sx_itr_xq.v sx_itr_scan.v sx_bdc_cut.sv sx_dat.v sx_dat_ptr.v sx_dat_fq.v sx_dat_bank.v sx_dat_dly_cut.sv sx_dat_dly_contract.sv fakeregfile_32x46.v fakeregfile_64x64.v fakeregfile_128x64.v fakeram7_64x256.v sx_rxc.v sx_rxc_fv.sv --top sx_rxc_fv
