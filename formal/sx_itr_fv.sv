@@ -461,8 +461,8 @@ module sx_itr_fv #(
         if (rst_n) begin
           for (stage = 0; stage < OWN_STAGES; stage = stage + 1) begin
             if (stage_slots[stage] != 3'd0) begin
-              a_stage_row : assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
-              a_stage_code : assert (stage_code[stage] == sched_code);
+              assert (stage_row[stage] == g_own[0].stage_row[stage] + engine_wb);
+              assert (stage_code[stage] == sched_code);
             end
           end
           if (wb_expect_q[engine_wb]) begin
@@ -507,13 +507,13 @@ module sx_itr_fv #(
     if (rst_n) begin
       for (lane = 0; lane < 32; lane = lane + 1) begin
         if (itr_wb_req[lane]) begin
-          a_wb_in_half : assert (sched_state == ST_HALF && sched_step != 0 && lane[4] == sched_code);
-          a_wb_lane_bank : assert (itr_wb_row[9*lane+:4] == lane[3:0]);
+          assert (sched_state == ST_HALF && sched_step != 0 && lane[4] == sched_code);
+          assert (itr_wb_row[9*lane+:4] == lane[3:0]);
         end
         if (itr_rd_req[lane]) begin
-          a_rd_lane_bank : assert (itr_rd_row[9*lane+:4] == lane[3:0]);
+          assert (itr_rd_row[9*lane+:4] == lane[3:0]);
           if (sched_state == ST_HALF && sched_step != 0) begin
-            a_rd_in_half : assert (lane[4] == sched_code);
+            assert (lane[4] == sched_code);
           end
         end
       end
@@ -533,11 +533,11 @@ module sx_itr_fv #(
         for (engine_index = 0; engine_index < DEC_ENGINES; engine_index = engine_index + 1) begin
           if (wb_expect_q[engine_index] && wb_lane_q[engine_index] == lane) begin
             expected = 1'b1;
-            a_wb_word : assert (itr_wb_row[9*lane+:9] == wb_row_q[engine_index] &&
-                                itr_wb_data[32*lane+:32] == wb_data_q[engine_index]);
+            assert (itr_wb_row[9*lane+:9] == wb_row_q[engine_index] &&
+                    itr_wb_data[32*lane+:32] == wb_data_q[engine_index]);
           end
         end
-        a_wb_request : assert (itr_wb_req[lane] == expected);
+        assert (itr_wb_req[lane] == expected);
       end
     end
   end
