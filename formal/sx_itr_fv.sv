@@ -168,8 +168,10 @@ module sx_itr_fv #(
   assign xq_count    = u_itr.xq_count;
   assign sched_state = u_itr.u_sched.state_q;
   assign sched_step  = u_itr.u_sched.step_q;
-  assign sched_left  = u_itr.u_sched.sched_left;
   assign sched_code  = u_itr.u_sched.sched_code;
+
+  // The sequencer keeps no time left, so it is taken from the step
+  assign sched_left  = HALF[8:0] - sched_step;
 
   // Occupancy and time left that the admission stage saw
   logic [16*5-1:0] count_prev_q;
@@ -548,10 +550,10 @@ module sx_itr_fv #(
   // Induction invariants
   // ===========================================================================
 
-  // Step counter and time left agree in a half-iteration
+  // Step counter stays inside the half-iteration
   always @* begin
     if (rst_n && sched_state == ST_HALF) begin
-      a_left_step : assert (sched_left == HALF - sched_step && sched_step <= HALF_LAST);
+      a_left_step : assert (sched_step <= HALF_LAST);
     end
     if (rst_n && sched_state == ST_HALF && sched_step != 0) begin
       a_update_code : assert (u_itr.xu_code_q == !sched_code);

@@ -11,7 +11,6 @@ module sx_itr_sched_contract #(
     input logic       rst_n,
     input logic [1:0] state,
     input logic [8:0] step,
-    input logic [8:0] left,
     input logic       code,
     input logic       rd_valid,
     input logic       scan_valid
@@ -49,16 +48,16 @@ module sx_itr_sched_contract #(
   // Terms
   // ===========================================================================
 
-  // A half-iteration is HALF consecutive steps from 0, with the time left
-  // counting down from HALF and one code throughout. Reads fill its first
-  // READ_STEPS steps, and the scan never overlaps it.
+  // A half-iteration is HALF consecutive steps from 0 with one code
+  // throughout. Reads fill its first READ_STEPS steps, and the scan never
+  // overlaps it.
   logic in_range;
   logic reads;
   logic scan_apart;
   logic continues;
   logic starts;
 
-  assign in_range   = state != ST_HALF || (step <= HALF_LAST && left == HALF - step);
+  assign in_range   = state != ST_HALF || step <= HALF_LAST;
   assign reads      = rd_valid == (state == ST_HALF && step < READ_STEPS);
   assign scan_apart = !scan_valid || state == ST_SCAN;
   assign continues  = !(past_q && running_q) ||

@@ -24,7 +24,6 @@ module sx_itr_sched #(
     output wire       sched_code,
     output wire       sched_rd_valid,
     output wire [8:0] sched_rd_row,
-    output wire [8:0] sched_left,
     output wire       sched_scan_valid,
     output wire [4:0] sched_scan_step,
     output wire       sched_scan_end,
@@ -53,7 +52,6 @@ module sx_itr_sched #(
       .rst_n     (rst_n),
       .state     (state_q),
       .step      (step_q),
-      .left      (sched_left),
       .code      (sched_code),
       .rd_valid  (sched_rd_valid),
       .scan_valid(sched_scan_valid)

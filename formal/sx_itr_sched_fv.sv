@@ -34,7 +34,6 @@ module sx_itr_sched_fv #(
   wire       sched_code;
   wire       sched_rd_valid;
   wire [8:0] sched_rd_row;
-  wire [8:0] sched_left;
   wire       sched_scan_valid;
   wire [4:0] sched_scan_step;
   wire       sched_scan_end;
@@ -66,7 +65,6 @@ module sx_itr_sched_fv #(
       .sched_code      (sched_code),
       .sched_rd_valid  (sched_rd_valid),
       .sched_rd_row    (sched_rd_row),
-      .sched_left      (sched_left),
       .sched_scan_valid(sched_scan_valid),
       .sched_scan_step (sched_scan_step),
       .sched_scan_end  (sched_scan_end),
@@ -89,7 +87,6 @@ module sx_itr_sched_fv #(
       .rst_n     (rst_n),
       .state     (u_dut.state_q),
       .step      (u_dut.step_q),
-      .left      (sched_left),
       .code      (sched_code),
       .rd_valid  (sched_rd_valid),
       .scan_valid(sched_scan_valid)

@@ -11,7 +11,6 @@ module sx_itr_sched_half_chk #(
     input logic       rst_n,
     input logic [1:0] state_q,
     input logic [8:0] step_q,
-    input logic [8:0] sched_left,
     input logic       sched_code,
     input logic       sched_rd_valid,
     input logic       sched_scan_valid
@@ -46,12 +45,12 @@ module sx_itr_sched_half_chk #(
   // A half-iteration runs its steps back to back with one code
   a_sched_continues :
   assert property (running |=> state_q == ST_HALF && step_q == $past(step_q) + 1 &&
-                   sched_code == $past(sched_code) && sched_left == HALF - step_q)
+                   sched_code == $past(sched_code))
   else $error("a_sched_continues: half-iteration broken after step %0d", $past(step_q));
 
   // and starts from step 0
   a_sched_starts :
-  assert property (!running ##1 state_q == ST_HALF |-> step_q == 0 && sched_left == HALF)
+  assert property (!running ##1 state_q == ST_HALF |-> step_q == 0)
   else $error("a_sched_starts: half-iteration entered at step %0d", step_q);
 
 endmodule
@@ -65,7 +64,6 @@ bind sx_itr_sched sx_itr_sched_half_chk #(
     .rst_n           (rst_n),
     .state_q         (state_q),
     .step_q          (step_q),
-    .sched_left      (sched_left),
     .sched_code      (sched_code),
     .sched_rd_valid  (sched_rd_valid),
     .sched_scan_valid(sched_scan_valid)
