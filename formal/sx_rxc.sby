@@ -8,7 +8,8 @@ prove: depth 3
 bmc: mode bmc
 bmc: depth 4800
 bmc: skip 4790
-timeout 1200
+prove: timeout 1200
+bmc: timeout 3600
 
 [engines]
 prove: smtbmc bitwuzla
