@@ -71,6 +71,7 @@ module sx_aln_rx_fv (
   always @* begin
     if (rst_n) begin
       a_aln_valid_delay : assert (aln_rx_valid == ref_q[SX_ALN_RX_LAT-1]);
+      c_aln_valid : cover (aln_rx_valid);
     end
   end
 

@@ -31,6 +31,7 @@ proofs=(
   "sx_itr cover"
   "sx_rxc prove"
   "sx_aln_rx prove"
+  "sx_aln_rx cover"
 )
 
 # Shipped sizes, too slow for the main table
