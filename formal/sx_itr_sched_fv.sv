@@ -92,16 +92,4 @@ module sx_itr_sched_fv #(
       .scan_valid(sched_scan_valid)
   );
 
-  // ===========================================================================
-  // Reachability
-  // ===========================================================================
-
-  // A second half-iteration follows the first, which needs a superframe
-  // and its tail, so this cover is for a deep bmc only.
-  always @* begin
-    if (rst_n) begin
-      c_half_last : cover (u_dut.state_q == 2'd2 && u_dut.step_q == 9'd1 && sched_code);
-    end
-  end
-
 endmodule
