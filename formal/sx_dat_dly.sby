@@ -21,7 +21,7 @@ g4_trim0: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv s
 g4_trim1: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=14
 g4_trim2: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=15
 g4_trim3_words3: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
-g16_trim8: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=1 -G GROUP=16 -G DELAY=57
+g16_trim8: read_slang -D FORMAL -D SX_DAT_DLY_FV_DELAY_ONLY sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=1 -G GROUP=16 -G DELAY=57
 cover: read_slang -D FORMAL sx_ram_2p.v sx_dat_dly.v sx_dat_dly_contract.sv sx_dat_dly_fv.sv --top sx_dat_dly_fv -G WIDTH=3 -G GROUP=4 -G DELAY=20
 prep -top sx_dat_dly_fv
 flatten

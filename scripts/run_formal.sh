@@ -38,6 +38,7 @@ proofs=(
 long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
+  "sx_itr_xq width41"
 )
 
 # Line interface FIFO and deskew
