@@ -20,6 +20,7 @@ LIF_TOP_CHK     = $(sort $(wildcard $(LIF_ROOT)/dv/checkers/*.sv))
 LIF_INC        := -I$(LIF_ROOT)/rtl/include -I$(LIF_ROOT)/rtl/tables
 
 LIF_C          := $(abspath $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+                  $(LIF_DIR)/model/sx_lif_lock.c \
                   $(LIF_ROOT)/dv/model/sx_model.c $(LIF_ROOT)/dv/model/sx_model_code.c \
                   $(LIF_ROOT)/dv/tb/sx_tb_exit.cpp)
 LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_pkg.sv \
@@ -58,7 +59,7 @@ elab-lif:
 $(LIF_CLI): $(wildcard $(LIF_DIR)/model/*.[ch])
 	@mkdir -p $(dir $@)
 	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -DSX_LIF_NO_SVDPI -I$(LIF_DIR)/model \
-	  $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+	  $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c $(LIF_DIR)/model/sx_lif_lock.c \
 	  $(LIF_DIR)/model/sx_lif_model_cli.c -lm -o $@
 
 $(LIF_TB): $(LIF_TB_DEPS) $(LIF_RTL) $(LIF_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f

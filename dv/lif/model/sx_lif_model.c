@@ -16,11 +16,15 @@ lif_history lif_hist[LIF_STREAMS];
 static lif_source sources[LIF_STREAMS];
 static lif_tx tx0;
 static lif_tx gen;
-#define LIF_EMULATIONS 16
+#define LIF_EMULATIONS 64
 static long long emul_frame[LIF_EMULATIONS];
 static int emul_lane[LIF_EMULATIONS];
-static int emul_position[LIF_EMULATIONS];
+static long long emul_bit[LIF_EMULATIONS];
 static int emul_count;
+#define LIF_CORRUPTIONS 64
+static long long corrupt_frame[LIF_CORRUPTIONS];
+static int corrupt_bits[LIF_CORRUPTIONS];
+static int corrupt_count;
 
 /* ----------------------------------------------------------------------------
  * Random numbers
@@ -323,6 +327,12 @@ int lif_m_tx_state(void)
     return tx0.state;
 }
 
+/* Word of the frame that the transmit model took last */
+int lif_m_tx_word(void)
+{
+    return tx0.count;
+}
+
 int lif_m_tx_lock_losses(void)
 {
     return tx0.lock_losses;
@@ -331,20 +341,35 @@ int lif_m_tx_lock_losses(void)
 /* ----------------------------------------------------------------------------
  * Lane generator
  * ---------------------------------------------------------------------------- */
-/* Overwrite a lane word of a generated frame so that its lane carries the
- * FAS there after scrambling */
+/* Write the FAS into the lanes of generated frames so that a lane carries it
+ * after scrambling from a lane bit position counted from the start of frame
+ * f on that lane. The position may fall in the frames before or after f. */
 static void gen_emulate(long long ord, uint32_t (*frame)[8], int mfas, int scr)
 {
+    const long long frame_bits = 64LL * LIF_FRAME_WORDS;
     int word;
     int index;
     for (int entry = 0; entry < emul_count; entry++) {
-        if (emul_frame[entry] != ord) continue;
+        long long start = emul_bit[entry] + (emul_frame[entry] - ord) * frame_bits;
+        if (start + LIF_FAS_BITS <= 0 || start >= frame_bits) continue;
         for (int t = 0; t < LIF_FAS_BITS; t++) {
+            long long position = start + t;
             int want = (int)((LIF_FAS >> (LIF_FAS_BITS - 1 - t)) & 1);
-            lif_lane_bit(mfas, emul_lane[entry], emul_position[entry], t, &word, &index);
+            if (position < 0 || position >= frame_bits) continue;
+            lif_lane_bit(mfas, emul_lane[entry], (int)(position / 64), (int)(position % 64), &word,
+                         &index);
             if (scr) want ^= lif_get_bit(lif_scr[word], index);
             if (lif_get_bit(frame[word], index) != want) lif_flip_bit(frame[word], index);
         }
+    }
+}
+
+/* Marker of a generated frame with its first FAS bits inverted */
+static void gen_corrupt(long long ord, uint32_t (*frame)[8])
+{
+    for (int entry = 0; entry < corrupt_count; entry++) {
+        if (corrupt_frame[entry] != ord) continue;
+        for (int t = 0; t < corrupt_bits[entry] && t < LIF_FAS_BITS; t++) lif_flip_bit(frame[0], 255 - t);
     }
 }
 
@@ -352,6 +377,7 @@ void lif_gen_frame(void)
 {
     lif_source *src = &sources[1];
     source_frame(src);
+    gen_corrupt(lif_hist[1].count, src->frame);
     gen_emulate(lif_hist[1].count, src->frame, word_mfas(src->frame[0]), gen.scr_en);
     for (int word = 0; word < LIF_FRAME_WORDS; word++) {
         gen.count = word;
@@ -361,11 +387,24 @@ void lif_gen_frame(void)
 
 void lif_m_gen_emulate(long long frame, int lane, int position)
 {
+    lif_m_gen_emulate_at(frame, lane, 64LL * position);
+}
+
+void lif_m_gen_emulate_at(long long frame, int lane, long long bit)
+{
     if (emul_count == LIF_EMULATIONS) return;
     emul_frame[emul_count] = frame;
     emul_lane[emul_count] = lane;
-    emul_position[emul_count] = position;
+    emul_bit[emul_count] = bit;
     emul_count++;
+}
+
+void lif_m_gen_corrupt(long long frame, int bits)
+{
+    if (corrupt_count == LIF_CORRUPTIONS) return;
+    corrupt_frame[corrupt_count] = frame;
+    corrupt_bits[corrupt_count] = bits;
+    corrupt_count++;
 }
 
 void lif_m_gen_scramble(int enable)
@@ -469,5 +508,7 @@ void lif_m_init(long long seed)
     gen.to_channel = 1;
     gen.scr_en = 1;
     emul_count = 0;
+    corrupt_count = 0;
+    lif_l_init();
     lif_chan_init(lif_splitmix(&state));
 }

@@ -34,6 +34,8 @@ void lif_m_src_word(int source, svBitVecVal *data);
 void lif_m_src_fas_error(int source, int frames);
 int lif_m_src_mfas(int source);
 void lif_m_gen_emulate(long long frame, int lane, int position);
+void lif_m_gen_emulate_at(long long frame, int lane, long long bit);
+void lif_m_gen_corrupt(long long frame, int bits);
 void lif_m_gen_scramble(int enable);
 
 /* Transmit model. push returns the number of entries queued. Each entry
@@ -47,6 +49,7 @@ void lif_m_tx_drop(int count);
 void lif_m_tx_reset(void);
 long long lif_m_tx_total(void);
 int lif_m_tx_state(void);
+int lif_m_tx_word(void);
 int lif_m_tx_lock_losses(void);
 
 /* Receive expectations */
@@ -83,6 +86,39 @@ long long lif_c_marker_after(int lane, long long word);
 long long lif_c_frame_base(long long frame);
 long long lif_c_frame_of(int logical, long long word);
 int lif_c_underrun(void);
+
+/* ----------------------------------------------------------------------------
+ * Lane lock
+ * ----------------------------------------------------------------------------
+ * Marker search and lock of each physical receive lane, fed with every lane
+ * word its FIFO takes (k is the lane clock edge that samples it). Events are
+ * kept in order per lane with the edge and sample time of their word. */
+enum {
+    LIF_L_CONFIRM = 0,    /* candidate taken, offset and MFAS of the hit */
+    LIF_L_LOCK = 1,       /* candidate confirmed, expected MFAS */
+    LIF_L_HUNT = 2,       /* back to hunt */
+    LIF_L_HELD = 3,       /* hit in the word before a marker position */
+    LIF_L_MARKER_HIT = 4, /* hit at another offset at a marker position */
+    LIF_L_AFTER_HIT = 5,  /* hit in the word after a good marker, ignored */
+    LIF_L_DISCARD = 6,    /* held hit dropped at a good marker */
+    LIF_L_SLIP = 7,       /* slip, offset and MFAS of the new candidate */
+    LIF_L_BAD = 8,        /* bad marker, counted */
+    LIF_L_LOSS = 9,       /* lock left by a slip or five bad markers */
+    LIF_L_RESTART = 10,   /* lock left by a reset or restart */
+    LIF_L_KINDS = 11
+};
+
+void lif_l_init(void);
+void lif_l_mask(int descramble);
+void lif_l_restart(int lane);
+void lif_l_word(int lane, long long k, long long word, double time);
+int lif_l_state(int lane);
+int lif_l_offset(int lane);
+int lif_l_count(int lane);
+long long lif_l_total(int lane, int kind);
+long long lif_l_events(int lane);
+int lif_l_event(int lane, long long index, int *kind, long long *k, int *offset, int *mfas,
+                double *time);
 
 #ifdef __cplusplus
 }

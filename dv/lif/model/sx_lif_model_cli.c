@@ -163,11 +163,110 @@ static void check_channel(void)
     printf("channel: %lld bits checked, %lld errors booked\n", checked, lif_c_bit_errors());
 }
 
+/* ----------------------------------------------------------------------------
+ * Lane lock: emulated markers, a corrupted marker and slips
+ * ---------------------------------------------------------------------------- */
+static long long lock_k;
+
+static void lock_run(long long words)
+{
+    for (long long end = lock_k + words; lock_k < end; lock_k++)
+        for (int lane = 0; lane < 4; lane++)
+            lif_l_word(lane, lock_k, lif_c_pop(lane, lock_k, (double)lock_k), (double)lock_k);
+}
+
+/* Events of one kind since an index, and the last one's edge and offset */
+static int lock_count(int lane, long long from, int kind, long long *k, int *offset)
+{
+    int found = 0;
+    for (long long index = from; index < lif_l_events(lane); index++) {
+        int got;
+        long long edge;
+        int hit;
+        int mfas;
+        double when;
+        if (!lif_l_event(lane, index, &got, &edge, &hit, &mfas, &when) || got != kind) continue;
+        found++;
+        *k = edge;
+        *offset = hit;
+    }
+    return found;
+}
+
+/* Next marker frame of a logical lane that the generator has not begun */
+static long long lock_marker_frame(int logical)
+{
+    long long frame = lif_m_frames(1) + 2;
+    while (((lif_m_src_mfas(1) + (frame - lif_m_frames(1))) & 3) != logical) frame++;
+    return frame;
+}
+
+static void check_lock(void)
+{
+    int offset[4] = {0, 63, 17, 52};
+    long long from[4];
+    long long k = -1;
+    long long held_k = -1;
+    int hit = -1;
+    long long frame;
+
+    lif_m_init(29);
+    lif_c_config(1, 4);
+    for (int lane = 0; lane < 4; lane++) lif_c_lane(lane, lane, 0, offset[lane]);
+    lock_k = 0;
+
+    /* Locked at the second marker with the channel offset */
+    lock_run(3 * LIF_MARKER_WORDS);
+    for (int lane = 0; lane < 4; lane++) {
+        check(lif_l_state(lane) == LIF_LOCK && lif_l_offset(lane) == offset[lane], "lane lock", lane);
+        check(lif_l_total(lane, LIF_L_LOCK) == 1 && lif_l_total(lane, LIF_L_SLIP) == 0, "one lock", lane);
+        from[lane] = lif_l_events(lane);
+    }
+
+    /* FAS one word before a good marker is held and discarded */
+    frame = lock_marker_frame(3);
+    lif_m_gen_emulate_at(frame, 3, -64);
+    lock_run(2 * LIF_MARKER_WORDS);
+    check(lock_count(3, from[3], LIF_L_HELD, &held_k, &hit) == 1 && hit == 52, "held", hit);
+    check(lock_count(3, from[3], LIF_L_DISCARD, &k, &hit) == 1 && k == held_k + 1, "discarded", k);
+    check(lif_l_total(3, LIF_L_SLIP) == 0 && lif_l_state(3) == LIF_LOCK, "no slip at a good marker", 3);
+
+    /* With the marker also bad, the held hit is the slip, decided one word later */
+    from[3] = lif_l_events(3);
+    frame = lock_marker_frame(3);
+    lif_m_gen_corrupt(frame, 4);
+    lif_m_gen_emulate_at(frame, 3, -64);
+    lock_run(LIF_MARKER_WORDS);
+    check(lock_count(3, from[3], LIF_L_HELD, &held_k, &hit) == 1, "held before a bad marker", 3);
+    check(lock_count(3, from[3], LIF_L_SLIP, &k, &hit) == 1 && k == held_k + 1 && hit == 52,
+          "slip to the held hit", k - held_k);
+    check(lif_l_total(3, LIF_L_BAD) == 0, "a slip is no bad marker", lif_l_total(3, LIF_L_BAD));
+    lock_run(3 * LIF_MARKER_WORDS);
+    check(lif_l_state(3) == LIF_LOCK && lif_l_total(3, LIF_L_LOCK) == 2, "relocked", lif_l_state(3));
+
+    /* One bit early at offset 0 is held in the word before; one word late is
+     * found in the word after the bad marker */
+    from[0] = lif_l_events(0);
+    from[1] = lif_l_events(1);
+    lif_c_slip(0, -1);
+    lif_c_slip(1, 64);
+    lock_run(LIF_MARKER_WORDS + 4);
+    check(lock_count(0, from[0], LIF_L_HELD, &held_k, &hit) == 1 && hit == 63, "early bit held", hit);
+    check(lock_count(0, from[0], LIF_L_SLIP, &k, &hit) == 1 && k == held_k + 1, "early bit slip", k);
+    check(lock_count(1, from[1], LIF_L_SLIP, &k, &hit) == 1 && hit == 63, "late word slip", hit);
+    check(lif_l_total(0, LIF_L_BAD) + lif_l_total(1, LIF_L_BAD) == 0, "slips are no bad markers", 0);
+    for (int lane = 0; lane < 4; lane++)
+        printf("lock: lane %d offset %d, %lld locks, %lld slips, %lld bad markers\n", lane,
+               lif_l_offset(lane), lif_l_total(lane, LIF_L_LOCK), lif_l_total(lane, LIF_L_SLIP),
+               lif_l_total(lane, LIF_L_BAD));
+}
+
 int main(void)
 {
     check_scrambler();
     check_transmit();
     check_channel();
+    check_lock();
     printf("%s: %d failures\n", failures ? "FAIL" : "model self-check passed", failures);
     return failures != 0;
 }

@@ -26,6 +26,15 @@ package sx_lif_model_pkg;
     input int lane,
     input int position
   );
+  import "DPI-C" function void lif_m_gen_emulate_at(
+    input longint frame,
+    input int lane,
+    input longint bit_position
+  );
+  import "DPI-C" function void lif_m_gen_corrupt(
+    input longint frame,
+    input int bits
+  );
   import "DPI-C" function void lif_m_gen_scramble(input int enable);
   import "DPI-C" function void lif_m_tx_push(
     input bit [255:0] data,
@@ -44,6 +53,7 @@ package sx_lif_model_pkg;
   import "DPI-C" function void lif_m_tx_reset();
   import "DPI-C" function longint lif_m_tx_total();
   import "DPI-C" function int lif_m_tx_state();
+  import "DPI-C" function int lif_m_tx_word();
   import "DPI-C" function int lif_m_tx_lock_losses();
 
   // ---------------------------------------------------------------------------
@@ -138,5 +148,46 @@ package sx_lif_model_pkg;
     input longint word
   );
   import "DPI-C" function int lif_c_underrun();
+
+  // ---------------------------------------------------------------------------
+  // Lane lock
+  // ---------------------------------------------------------------------------
+  localparam int LIF_L_CONFIRM    = 0;
+  localparam int LIF_L_LOCK       = 1;
+  localparam int LIF_L_HUNT       = 2;
+  localparam int LIF_L_HELD       = 3;
+  localparam int LIF_L_MARKER_HIT = 4;
+  localparam int LIF_L_AFTER_HIT  = 5;
+  localparam int LIF_L_DISCARD    = 6;
+  localparam int LIF_L_SLIP       = 7;
+  localparam int LIF_L_BAD        = 8;
+  localparam int LIF_L_LOSS       = 9;
+  localparam int LIF_L_RESTART    = 10;
+
+  import "DPI-C" function void lif_l_mask(input int descramble);
+  import "DPI-C" function void lif_l_restart(input int lane);
+  import "DPI-C" function void lif_l_word(
+    input int lane,
+    input longint k,
+    input longint word,
+    input real time_ps
+  );
+  import "DPI-C" function int lif_l_state(input int lane);
+  import "DPI-C" function int lif_l_offset(input int lane);
+  import "DPI-C" function int lif_l_count(input int lane);
+  import "DPI-C" function longint lif_l_total(
+    input int lane,
+    input int kind
+  );
+  import "DPI-C" function longint lif_l_events(input int lane);
+  import "DPI-C" function int lif_l_event(
+    input int lane,
+    input longint index,
+    output int kind,
+    output longint k,
+    output int offset,
+    output int mfas,
+    output real time_ps
+  );
 
 endpackage
