@@ -92,11 +92,15 @@ LIF_T_SKEW     := $(addprefix lif-skew-late-,$(LIF_LANES)) $(addprefix lif-skew-
                   lif-skew-zero
 LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
 LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
+LIF_T_NEAR     := $(addprefix lif-fas-near-,$(LIF_LANES))
+LIF_T_FSLIP    := $(addprefix lif-fas-slip-,$(LIF_LANES))
+LIF_T_SLIPBITS := $(addprefix lif-slip-bits-,$(LIF_LANES))
+LIF_T_RSTPHASE := $(addprefix lif-rst-lane-phase-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
-LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
-                  $(LIF_T_PERM)
+LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_RSTPHASE) lif-rst-tx-phase $(LIF_T_FSLIP) $(LIF_T_NEAR) \
+                  $(LIF_T_SLIPBITS) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) $(LIF_T_PERM)
 
 .PHONY: $(LIF_TESTS)
 
@@ -131,6 +135,21 @@ $(LIF_T_SLIP): lif-li2-slip-%:
 
 $(LIF_T_RSTLANE): lif-rst-lane-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=rstlane +LANE=$*)
+
+$(LIF_T_NEAR): lif-fas-near-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=fasnear +LANE=$*)
+
+$(LIF_T_FSLIP): lif-fas-slip-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=fasslip +LANE=$*)
+
+$(LIF_T_SLIPBITS): lif-slip-bits-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=slipbits +LANE=$*)
+
+$(LIF_T_RSTPHASE): lif-rst-lane-phase-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=rstphase +LANE=$*)
+
+lif-rst-tx-phase:
+	$(call lif_run,$@,$(LIF_TB),+TEST=txphase)
 
 lif-ber:
 	$(call lif_run,$@,$(LIF_TB),+TEST=ber)

@@ -111,6 +111,20 @@ module sx_lif_tb;
   bit              core_reset_now;
   bit              first_reset_done;
   int              errors_in_first_reset;
+  real             clk_first;
+
+  // Lane and transmit lane resets at a chosen phase
+  real             rst_fall_time;
+  longint          rst_fall_edge;
+  int              rise_watch;
+  bit              rise_seen_low;
+  longint          rise_edge;
+  bit              tx_quiet_arm;
+  bit              tx_quiet;
+  longint          tx_quiet_edge;
+  bit              tx_wait_request;
+  longint          tx_first_request;
+  longint          req_after_fall;
 
   // Expectations at the end
   bit        [31:0] exp_status;
@@ -146,6 +160,7 @@ module sx_lif_tb;
     bit  [31:0] wdata;
 
     cycle     = cycle + 1;
+    if (cycle == 1) clk_first = $realtime;
     active    = rst_n && sync[1];
     sync_next = rst_n ? {sync[0], 1'b1} : 2'b00;
     if (active && core_end == 0.0) core_end = $realtime;
@@ -166,6 +181,7 @@ module sx_lif_tb;
       lif_m_tx_push(tx_data, int'(ctrl_edge[0]));
       words_taken++;
     end
+    reset_watch();
     if (active && tx_req) tx_reqs++;
     if (active && req_skew_on && cycle > req_skew_from) begin
       if (tx_lane_cycles - tx_reqs < req_skew_min) req_skew_min = tx_lane_cycles - tx_reqs;
@@ -179,7 +195,11 @@ module sx_lif_tb;
     op = apb.sample(cycle, active && pready, prdata, pslverr);
     if (op != null) begin
       if (op.write && op.addr == A_CTRL) begin
-        if (op.wdata[1] != ctrl_q[1]) rxc.descr_change(cycle + 64, ctrl_q[1]);
+        if (op.wdata[1] != ctrl_q[1]) begin
+          rxc.descr_change(cycle + 64, ctrl_q[1]);
+          lif_l_mask(int'(op.wdata[1]));
+          for (int lane = 0; lane < 4; lane++) lif_l_restart(lane);
+        end
         ctrl_q = op.wdata[1:0];
       end
       if (!op.write && op.addr == A_STATUS && op.tag == "") begin
@@ -187,6 +207,12 @@ module sx_lif_tb;
         status_cycle.push_back(cycle);
       end
     end
+    if (rise_watch >= 0 && rise_seen_low && (rise_watch < 4 ? rx_lane_rst_n[rise_watch] : tx_lane_rst_n)) begin
+      void'(apb.read(A_STATUS, "after_rise"));
+      rise_edge  = cycle;
+      rise_watch = -1;
+    end
+    if (rise_watch >= 0 && !(rise_watch < 4 ? rx_lane_rst_n[rise_watch] : tx_lane_rst_n)) rise_seen_low = 1'b1;
     if (poll_period > 0 && active && cycle >= next_poll && apb.idle()) begin
       void'(apb.read(A_STATUS));
       next_poll = cycle + poll_period;
@@ -233,6 +259,15 @@ module sx_lif_tb;
       src_extra--;
     end
     if (tx_rst_req || !tx_lane_rst_n) next_valid = 1'b0;
+
+    // Quiet source for a transmit lane reset, from the end of a word pair
+    // until it answers the first request after the reset
+    if (tx_quiet_arm && lif_m_tx_word() % 2 == 1) begin
+      tx_quiet      = 1'b1;
+      tx_quiet_arm  = 1'b0;
+      tx_quiet_edge = cycle;
+    end
+    if (tx_quiet) next_valid = 1'b0;
     next_data = '0;
     if (next_valid) lif_m_src_word(0, next_data);
 

@@ -17,6 +17,7 @@ sx_rng  jitter_rng       [5];
 // Lane state seen by the tests
 bit     lane_stopped     [4];
 bit     rx_rst_req       [4];
+bit     rx_rst_now       [4];
 longint rx_release_k     [4];
 longint rx_k             [4];
 real    rx_side_end      [4];
@@ -29,6 +30,9 @@ longint tx_fill_in_reset;
 longint tx_data_in_reset;
 longint tx_pushed;
 longint tx_gaps_seen;
+bit     tx_rst_now;
+bit     tx_edge_log_on;
+real    tx_edge_log      [$];
 
 // Every clock starts a few nanoseconds into the reset
 initial begin
@@ -48,14 +52,19 @@ endfunction
 // ---------------------------------------------------------------------------
 // The word of edge k + 1 is presented at the falling edge before it. A
 // stopped lane keeps counting its edges, so that it resumes at the channel
-// position that real time has reached.
+// position that real time has reached. rx_rst_now pulls the lane reset low
+// at any time, ahead of the lane's own falling edge.
+//
+// The lock model takes every word from the fourth lane edge after a reset,
+// because the specification lets the FIFO take the third or the fourth
+// first. No test places a marker where the two differ.
 for (genvar lane = 0; lane < 4; lane++) begin : g_rx_lane
   logic        lane_clk;
   logic [63:0] lane_word;
   logic        lane_rst_n;
   assign rx_lane_clk[lane]          = lane_clk;
   assign rx_lane_data[64*lane+:64]  = lane_word;
-  assign rx_lane_rst_n[lane]        = lane_rst_n;
+  assign rx_lane_rst_n[lane]        = lane_rst_n && !rx_rst_now[lane];
 
   initial begin
     real    base;
@@ -63,10 +72,12 @@ for (genvar lane = 0; lane < 4; lane++) begin : g_rx_lane
     real    t_next;
     longint k;
     int     edges_out;
-    lane_clk   = 1'b0;
-    lane_word  = '0;
-    lane_rst_n = 1'b1;
-    edges_out  = 0;
+    int     edges_taken;
+    lane_clk    = 1'b0;
+    lane_word   = '0;
+    lane_rst_n  = 1'b1;
+    edges_out   = 0;
+    edges_taken = 0;
 
     // The lane reset falls with the core reset, so that the asynchronous
     // resets see an edge before the first clock edge
@@ -82,6 +93,14 @@ for (genvar lane = 0; lane < 4; lane++) begin : g_rx_lane
         if (rst_n && lane_rst_n) edges_out++;
         else edges_out = 0;
         if (edges_out == 3) rx_side_end[lane] = t_edge;
+
+        // Lock model
+        if (rst_n && rx_lane_rst_n[lane]) edges_taken++;
+        else begin
+          if (edges_taken > 0) lif_l_restart(lane);
+          edges_taken = 0;
+        end
+        if (edges_taken >= 4) lif_l_word(lane, k, lane_word, t_edge);
       end
       rx_k[lane] = k;
       t_next = base + real'(k + 1) * rx_period + jitter_at(lane);
@@ -102,7 +121,7 @@ end
 // The lane words of each edge are checked against the model at the falling
 // edge after it and, in the loop, handed to the channel.
 logic tx_rst_drive;
-assign tx_lane_rst_n = tx_rst_drive;
+assign tx_lane_rst_n = tx_rst_drive && !tx_rst_now;
 
 initial begin
   real        base;
@@ -123,7 +142,8 @@ initial begin
   forever begin
     #(t_edge - $realtime);
     tx_lane_clk = 1'b1;
-    in_reset    = !(rst_n && tx_rst_drive);
+    in_reset    = !(rst_n && tx_lane_rst_n);
+    if (tx_edge_log_on) tx_edge_log.push_back($realtime);
     if (!in_reset) edges_out++;
     else edges_out = 0;
     if (edges_out == 3) tx_side_end = t_edge;
@@ -169,7 +189,9 @@ task automatic clocks_setup(int rx_ppm, int tx_ppm, real jitter_ps);
     rx_rst_req[lane]   = 1'b0;
     rx_release_k[lane] = 0;
     rx_side_end[lane]  = 0.0;
+    rx_rst_now[lane]   = 1'b0;
   end
+  tx_rst_now = 1'b0;
   tx_phase     = real'(rng.below(1000)) * tx_period / 1000.0;
   tx_rst_req   = 1'b0;
   tx_release_k = 0;

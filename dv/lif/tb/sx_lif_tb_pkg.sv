@@ -16,6 +16,14 @@ package sx_lif_tb_pkg;
   localparam real LANE_NOMINAL = 2289.6;
   localparam real FRAME_TIME   = 510.0 * LANE_NOMINAL;
   localparam int  RATE_ONE     = 65536;
+  localparam int  MARKER_BITS  = SX_LIF_FAS_BITS + 8;
+
+  // STATUS poll period, APB access and register path, in clk cycles
+  localparam int  POLL_CYCLES  = 16;
+  localparam int  RELOCK_SLACK = 48;
+
+  // Phases of the reset tests across one clk period
+  localparam int  RESET_PHASES = 12;
 
   localparam bit [11:0] A_ID          = 12'h000;
   localparam bit [11:0] A_CTRL        = 12'h004;
@@ -447,6 +455,7 @@ package sx_lif_tb_pkg;
     int      allowed_skips;
     longint  skipped_entries;
     longint  first_after_skip;
+    longint  first_after_gap;
     longint  mismatches;
     int      level_min;
     int      level_max;
@@ -489,6 +498,7 @@ package sx_lif_tb_pkg;
       entry = {64'(lanes[3]), 64'(lanes[2]), 64'(lanes[1]), 64'(lanes[0])};
 
       if (entry == word || meta == -2 && is_fill) begin
+        if (in_gap) first_after_gap = lif_m_tx_total() - longint'(lif_m_tx_entries());
         lif_m_tx_drop(1);
         matched++;
         if (meta >= 0) data_matched++;
@@ -511,6 +521,7 @@ package sx_lif_tb_pkg;
           void'(lif_m_tx_entry(index, lanes[0], lanes[1], lanes[2], lanes[3], meta));
           if ({64'(lanes[3]), 64'(lanes[2]), 64'(lanes[1]), 64'(lanes[0])} == word) begin
             first_after_skip = lif_m_tx_total() - longint'(lif_m_tx_entries()) + index;
+            first_after_gap  = first_after_skip;
             lif_m_tx_drop(index + 1);
             skipped_entries += index;
             allowed_skips--;

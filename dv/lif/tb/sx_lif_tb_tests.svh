@@ -26,6 +26,11 @@ function automatic longint unsigned named_seed(string name);
     "fasemul":   return 64'h4C49_0011_0000;
     "txlock":    return 64'h4C49_0013_0000;
     "loop":      return 64'h4C49_0012_0000;
+    "fasnear":   return 64'h4C49_0014_0000 + 64'(test_lane);
+    "fasslip":   return 64'h4C49_0015_0000 + 64'(test_lane);
+    "slipbits":  return 64'h4C49_0016_0000 + 64'(test_lane);
+    "rstphase":  return 64'h4C49_0017_0000 + 64'(test_lane);
+    "txphase":   return 64'h4C49_0018_0000;
     default:     return 64'h4C49_00FF_0000;
   endcase
 endfunction
@@ -81,6 +86,181 @@ function automatic void expect_bad_markers(int stream);
   $display("markers in the error window: channel words %0d to %0d, %0d bad", first, last, total);
 endfunction
 
+
+// ---------------------------------------------------------------------------
+// Clock edges and reset phases
+// ---------------------------------------------------------------------------
+// Edge 1 of a change is the first rising edge of clk at or after it
+function automatic longint edge_at_or_after(real when);
+  if (when <= clk_first) return 1;
+  return longint'($ceil((when - clk_first) / CORE_PERIOD - 1.0e-6)) + 1;
+endfunction
+
+function automatic real edge_time(longint number);
+  return clk_first + real'(number - 1) * CORE_PERIOD;
+endfunction
+
+real    tx_fall_time;
+real    tx_fall_seen;
+longint tx_fall_edge;
+
+always @(negedge tx_lane_rst_n) tx_fall_time = $realtime;
+
+// Called at every clk edge before the source decides its next word
+function automatic void reset_watch();
+  if (!tx_lane_rst_n && tx_fall_time > tx_fall_seen) begin
+    tx_fall_seen = tx_fall_time;
+    tx_fall_edge = edge_at_or_after(tx_fall_time);
+  end
+  if (active && !tx_lane_rst_n && tx_req && cycle >= tx_fall_edge + 3) req_in_txreset++;
+
+  // The first request after a transmit lane reset is answered at once
+  if (tx_wait_request && active && tx_lane_rst_n && tx_req) begin
+    tx_first_request = cycle - 1;
+    tx_wait_request  = 1'b0;
+    tx_quiet         = 1'b0;
+  end
+endfunction
+
+// Registered edge of a logged STATUS read
+function automatic longint status_edge(int index);
+  return status_cycle[index] - 1;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Lock model
+// ---------------------------------------------------------------------------
+function automatic string event_name(int kind);
+  case (kind)
+    LIF_L_CONFIRM:    return "confirm";
+    LIF_L_LOCK:       return "lock";
+    LIF_L_HUNT:       return "hunt";
+    LIF_L_HELD:       return "held";
+    LIF_L_MARKER_HIT: return "marker hit";
+    LIF_L_AFTER_HIT:  return "after hit";
+    LIF_L_DISCARD:    return "discard";
+    LIF_L_SLIP:       return "slip";
+    LIF_L_BAD:        return "bad";
+    LIF_L_LOSS:       return "loss";
+    LIF_L_RESTART:    return "restart";
+    default:          return "?";
+  endcase
+endfunction
+
+// First event of a kind from index on, or -1
+function automatic longint find_event(int lane, longint from, int kind);
+  int     found_kind;
+  longint k;
+  int     hit;
+  int     mfas;
+  real    when;
+  for (longint index = from; index < lif_l_events(lane); index++)
+    if (lif_l_event(lane, index, found_kind, k, hit, mfas, when) && found_kind == kind) return index;
+  return -1;
+endfunction
+
+function automatic real event_time(int lane, longint index);
+  int     kind;
+  longint k;
+  int     hit;
+  int     mfas;
+  real    when;
+  if (index < 0 || !lif_l_event(lane, index, kind, k, hit, mfas, when)) return -1.0;
+  return when;
+endfunction
+
+function automatic int event_offset(int lane, longint index);
+  int     kind;
+  longint k;
+  int     hit;
+  int     mfas;
+  real    when;
+  if (index < 0 || !lif_l_event(lane, index, kind, k, hit, mfas, when)) return -1;
+  return hit;
+endfunction
+
+function automatic void show_events(int lane, longint from);
+  int     kind;
+  longint k;
+  int     hit;
+  int     mfas;
+  real    when;
+  for (longint index = from; index < lif_l_events(lane); index++)
+    if (lif_l_event(lane, index, kind, k, hit, mfas, when))
+      $display("model lane %0d: %-10s lane edge %0d offset %0d MFAS 0x%h at %0.0f ps", lane,
+               event_name(kind), k, hit, mfas[7:0], when);
+endfunction
+
+// First marker frame of a physical lane that the generator has not begun,
+// with the frame before it also still to come
+function automatic longint marker_frame_ahead(int lane, int ahead);
+  longint next_frame;
+  int     next_mfas;
+  next_frame = lif_m_frames(1);
+  next_mfas  = lif_m_src_mfas(1);
+  for (longint frame = next_frame + ahead; frame < next_frame + ahead + 4; frame++)
+    if (((next_mfas + int'(frame - next_frame)) & 3) == map[lane]) return frame;
+  return -1;
+endfunction
+
+// Lane bit of an emulated FAS that the search of a locked lane finds in the
+// word rel after the marker position at offset hit, counted from the start
+// of the marker
+function automatic longint emulated_bit(int rel, int hit, int locked);
+  return longint'(64 * rel + hit - locked);
+endfunction
+
+// Offsets of a relative word where an emulated FAS leaves the marker's FAS
+// and MFAS intact
+function automatic void free_offsets(int rel, int locked, ref int offsets[$]);
+  longint bit_position;
+  offsets.delete();
+  for (int hit = 0; hit < 64; hit++) begin
+    bit_position = emulated_bit(rel, hit, locked);
+    if (bit_position + SX_LIF_FAS_BITS <= 0 || bit_position >= MARKER_BITS) offsets.push_back(hit);
+  end
+endfunction
+
+// Wait until the model has taken words past a channel word of a lane
+task automatic wait_lane_past(int lane, longint frame, int words);
+  while ((lif_c_frame_base(frame) < 0 || lif_c_position(lane) < lif_c_frame_base(frame) + words) &&
+         cycle < watchdog)
+    @(posedge clk);
+endtask
+
+// The lane relocks when the model does: after from_time, the first STATUS
+// read with LANE_LOCKED set that follows one with it clear must be registered
+// after the model's lock, within the poll period and register path
+function automatic void check_relock(int lane, longint from_event, real from_time, string label);
+  longint lock_event;
+  real    t_model;
+  real    t_seen;
+  bit     seen_clear;
+  lock_event = find_event(lane, from_event, LIF_L_LOCK);
+  t_model    = event_time(lane, lock_event);
+  t_seen     = -1.0;
+  seen_clear = 1'b0;
+  foreach (status_log[index]) begin
+    if (edge_time(status_edge(index)) <= from_time) continue;
+    if (!status_log[index][ST_LOCKED+lane]) seen_clear = 1'b1;
+    else if (seen_clear && t_seen < 0.0) t_seen = edge_time(status_edge(index));
+  end
+  tally.check({label, ": lane relocks when the model does"}, lock_event >= 0 && t_seen >= t_model &&
+              t_seen <= t_model + real'(RELOCK_SLACK) * CORE_PERIOD,
+              $sformatf("model lock at %0.0f ps, LANE_LOCKED seen again at %0.0f ps", t_model, t_seen));
+  if (lock_event >= 0 && t_seen > 0.0)
+    $display("measure %s: LANE_LOCKED seen %0.1f clk cycles after the model's lock", label,
+             (t_seen - t_model) / CORE_PERIOD);
+endfunction
+
+// Fixed phases of a reset input after a clk edge, in ps, across one period
+function automatic real reset_phase(int index);
+  if (index == 0) return 0.0;
+  if (index == 1) return 1.0;
+  if (index == RESET_PHASES - 1) return CORE_PERIOD - 1.0;
+  return real'(index - 1) * CORE_PERIOD / real'(RESET_PHASES - 2);
+endfunction
+
 // ---------------------------------------------------------------------------
 // Tests
 // ---------------------------------------------------------------------------
@@ -92,20 +272,28 @@ task automatic test_align();
 endtask
 
 task automatic test_slip();
-  int     slips[4];
+  int     slips[$];
   longint position;
   longint marker;
   longint count_before;
+  longint from_event;
+  longint slip_event;
   real    t_marker;
   real    t_loss;
-  slips = '{1, -1, 64, -64};
+  real    t_slip;
+  string  label;
+  if (test_name == "slipbits") slips = '{31, -31, 63, -63};
+  else slips = '{1, -1, 64, -64};
   start_run();
   wait_cycles(4);
   wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
   wait_frames(2.0);
+  poll_period = POLL_CYCLES;
   foreach (slips[index]) begin
+    label    = $sformatf("slip %0d bits", slips[index]);
     position = lif_c_position(test_lane);
     rxc.disturb(position - 1);
+    from_event = lif_l_events(test_lane);
     lif_c_slip(test_lane, slips[index]);
     marker = lif_c_marker_after(test_lane, position + 2);
     count_before = rxc.losses;
@@ -118,15 +306,227 @@ task automatic test_slip();
                           t_loss, t_marker));
     $display("measure slip %3d bits found %0.1f clk cycles after the marker", slips[index],
              (t_loss - t_marker) / CORE_PERIOD);
+
+    // The model decides the slip at c = 0 or c = 1 of the marker
+    slip_event = find_event(test_lane, from_event, LIF_L_SLIP);
+    t_slip     = event_time(test_lane, slip_event);
+    tally.check("model slip at the next marker", slip_event >= 0 &&
+                t_slip >= t_marker - 1.5 * rx_period && t_slip <= t_marker + 2.5 * rx_period,
+                $sformatf("%s: model slip at %0.0f ps, marker sampled %0.0f ps", label, t_slip, t_marker));
+    tally.check("alignment lost after the model's slip", t_loss >= t_slip &&
+                t_loss <= t_slip + real'(SX_LIF_RX_LAT_MAX) * CORE_PERIOD,
+                $sformatf("%s: loss %0.1f clk cycles after the model's slip", label,
+                          (t_loss - t_slip) / CORE_PERIOD));
     wait_data($sformatf("realignment after slip %0d", slips[index]), t_marker,
               real'(SX_LIF_ALIGN_FRAMES), 24.0);
+    check_relock(test_lane, slip_event, t_slip, label);
     wait_frames(2.0);
   end
-  exp_count[CNT_SLIP0+test_lane] = 4;
-  exp_count[CNT_ALIGN_LOSS]      = 4;
+  poll_period = 0;
+  show_events(test_lane, 0);
+  tally.check("model slips and bad markers", lif_l_total(test_lane, LIF_L_SLIP) == slips.size() &&
+              lif_l_total(test_lane, LIF_L_BAD) == 0,
+              $sformatf("%0d slips, %0d bad markers", lif_l_total(test_lane, LIF_L_SLIP),
+                        lif_l_total(test_lane, LIF_L_BAD)));
+  exp_count[CNT_SLIP0+test_lane] = slips.size();
+  exp_count[CNT_ALIGN_LOSS]      = slips.size();
   exp_alarm[AL_LANE_SLIP+test_lane] = 1'b1;
   exp_alarm[AL_LANE_LOSS+test_lane] = 1'b1;
   exp_alarm[AL_ALIGN_LOSS]          = 1'b1;
+endtask
+
+// Offsets of the near tests: one lane pair with room for a FAS before the
+// marker in its own word, the other after it
+function automatic int near_offset(int lane);
+  return lane % 2 == 0 ? 52 + lane : 3 + lane;
+endfunction
+
+// Exact FAS one word before, in and one word after good markers of one lane
+task automatic test_fasnear();
+  int     lane;
+  int     locked;
+  int     offsets[$];
+  int     picks[$];
+  int     rels[$];
+  int     hits[$];
+  int     want_kind[$];
+  int     want_hit[$];
+  longint frame;
+  longint from_event;
+  int     kind;
+  longint k;
+  int     hit;
+  int     mfas;
+  real    when;
+  int     got;
+  bit     in_place;
+  lane         = test_lane;
+  offset[lane] = near_offset(lane);
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(1.0);
+  tally.check("lock model in LOCK", lif_l_state(lane) == 2, $sformatf("state %0d", lif_l_state(lane)));
+  locked = lif_l_offset(lane);
+
+  // Plan: lowest, highest, middle and the locked offset where free
+  for (int rel = -1; rel <= 1; rel++) begin
+    free_offsets(rel, locked, offsets);
+    if (offsets.size() == 0) continue;
+    picks = '{offsets[0], offsets[offsets.size()-1], offsets[offsets.size()/2]};
+    foreach (offsets[index]) if (offsets[index] == locked) picks.push_back(locked);
+    picks = picks.unique();
+    foreach (picks[index]) begin
+      rels.push_back(rel);
+      hits.push_back(picks[index]);
+      if (rel < 0) begin
+        want_kind.push_back(LIF_L_HELD);
+        want_hit.push_back(picks[index]);
+        want_kind.push_back(LIF_L_DISCARD);
+        want_hit.push_back(picks[index]);
+      end else begin
+        want_kind.push_back(rel == 0 ? LIF_L_MARKER_HIT : LIF_L_AFTER_HIT);
+        want_hit.push_back(picks[index]);
+      end
+    end
+  end
+  from_event = lif_l_events(lane);
+  frame      = marker_frame_ahead(lane, 2);
+  foreach (rels[index]) begin
+    lif_m_gen_emulate_at(frame + 4 * index, map[lane], emulated_bit(rels[index], hits[index], locked));
+    $display("FAS emulated on lane %0d at the marker of frame %0d, word %0d after it, offset %0d (locked %0d)",
+             lane, frame + 4 * index, rels[index], hits[index], locked);
+  end
+  wait_lane_past(lane, frame + 4 * (rels.size() - 1), 8);
+  wait_frames(2.0);
+
+  // The model sees each FAS where it was placed and keeps its lock
+  show_events(lane, from_event);
+  got      = 0;
+  in_place = lif_l_events(lane) - from_event == want_kind.size();
+  for (longint index = from_event; index < lif_l_events(lane); index++) begin
+    void'(lif_l_event(lane, index, kind, k, hit, mfas, when));
+    if (got >= want_kind.size() || kind != want_kind[got] || hit != want_hit[got]) in_place = 1'b0;
+    got++;
+  end
+  tally.check("model finds each emulated FAS in its planned word and offset", in_place,
+              $sformatf("%0d events, %0d planned", lif_l_events(lane) - from_event, want_kind.size()));
+  tally.check("model keeps lock through every emulated FAS", lif_l_state(lane) == 2 &&
+              lif_l_total(lane, LIF_L_SLIP) == 0 && lif_l_total(lane, LIF_L_LOSS) == 0 &&
+              lif_l_total(lane, LIF_L_BAD) == 0, "");
+  tally.check("every rx word compared", rxc.skipped == 0 && rxc.losses == 0,
+              $sformatf("%0d skipped, %0d losses", rxc.skipped, rxc.losses));
+  $display("measure emulated FAS near good markers: %0d placed, %0d slips, %0d losses", rels.size(),
+           lif_l_total(lane, LIF_L_SLIP), rxc.losses);
+endtask
+
+// Marker corrupted beyond the tolerance, alone and with an emulated FAS near
+// it: a bad marker, then slips to the emulated positions
+task automatic test_fasslip();
+  int     lane;
+  int     locked;
+  int     offsets[$];
+  int     expected;
+  int     early;
+  longint frame;
+  longint from_event;
+  longint slip_event;
+  longint losses_before;
+  longint deadline;
+  real    t_slip;
+  real    t_loss;
+  string  label;
+  lane         = test_lane;
+  offset[lane] = near_offset(lane);
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(1.0);
+  locked      = lif_l_offset(lane);
+  poll_period = POLL_CYCLES;
+
+  for (int scenario = 0; scenario < 4; scenario++) begin
+    frame = marker_frame_ahead(lane, 2);
+    lif_m_gen_corrupt(frame, SX_LIF_FAS_TOL + 1);
+    expected = -1;
+    case (scenario)
+      1: begin
+        label    = "FAS one word early";
+        expected = locked;
+        lif_m_gen_emulate_at(frame, map[lane], emulated_bit(-1, locked, locked));
+      end
+      2: begin
+        // The early FAS is placed clear of the one in the marker word
+        label = "FAS one word early and in the marker word";
+        free_offsets(0, locked, offsets);
+        expected = offsets[0];
+        free_offsets(-1, locked, offsets);
+        early = offsets[0];
+        foreach (offsets[index]) begin
+          longint distance;
+          distance = emulated_bit(0, expected, locked) - emulated_bit(-1, offsets[index], locked);
+          if (distance >= SX_LIF_FAS_BITS || distance <= -SX_LIF_FAS_BITS) early = offsets[index];
+        end
+        lif_m_gen_emulate_at(frame, map[lane], emulated_bit(-1, early, locked));
+        lif_m_gen_emulate_at(frame, map[lane], emulated_bit(0, expected, locked));
+      end
+      3: begin
+        label = "FAS one word late";
+        free_offsets(1, locked, offsets);
+        expected = offsets[offsets.size()/2];
+        lif_m_gen_emulate_at(frame, map[lane], emulated_bit(1, expected, locked));
+      end
+      default: label = "bad marker alone";
+    endcase
+    $display("scenario %0d on lane %0d, marker of frame %0d corrupted: %s, slip expected to offset %0d",
+             scenario, lane, frame, label, expected);
+    from_event    = lif_l_events(lane);
+    losses_before = rxc.losses;
+    if (scenario > 0) rxc.disturb(-1);
+    wait_lane_past(lane, frame, 8);
+    wait_cycles(64);
+    show_events(lane, from_event);
+
+    if (scenario == 0) begin
+      tally.check("model counts a bad marker without a slip",
+                  find_event(lane, from_event, LIF_L_BAD) >= 0 && find_event(lane, from_event, LIF_L_SLIP) < 0,
+                  "");
+      tally.check("no loss at a bad marker", rxc.losses == losses_before, "");
+      continue;
+    end
+
+    slip_event = find_event(lane, from_event, LIF_L_SLIP);
+    t_slip     = event_time(lane, slip_event);
+    tally.check({"model slips to the emulated FAS nearest the marker"},
+                slip_event >= 0 && event_offset(lane, slip_event) == expected,
+                $sformatf("%s: slip to offset %0d, expected %0d", label, event_offset(lane, slip_event),
+                          expected));
+    deadline = cycle + 2000;
+    while (rxc.losses == losses_before && cycle < deadline) @(posedge clk);
+    t_loss = rxc.losses > losses_before ? rxc.loss_time[rxc.loss_time.size() - 1] : -1.0;
+    tally.check("alignment lost after the model's slip", t_loss >= t_slip &&
+                t_loss <= t_slip + real'(SX_LIF_RX_LAT_MAX) * CORE_PERIOD,
+                $sformatf("%s: loss at %0.0f ps, model slip at %0.0f ps", label, t_loss, t_slip));
+
+    // An emulated FAS may cost one marker period, which the late one exceeds
+    // because the hunt starts past the lane's own marker
+    wait_data($sformatf("realignment after a slip to a %s", label), t_slip,
+              scenario == 3 ? 0.0 : real'(SX_LIF_ALIGN_FRAMES + 4), 24.0);
+    check_relock(lane, slip_event, t_slip, label);
+    wait_frames(1.0);
+  end
+  poll_period = 0;
+
+  tally.check("model slips and bad markers", lif_l_total(lane, LIF_L_SLIP) == 3 &&
+              lif_l_total(lane, LIF_L_BAD) == 1,
+              $sformatf("%0d slips, %0d bad markers", lif_l_total(lane, LIF_L_SLIP),
+                        lif_l_total(lane, LIF_L_BAD)));
+  exp_count[CNT_SLIP0+lane] = lif_l_total(lane, LIF_L_SLIP);
+  exp_count[CNT_BAD0+lane]  = lif_l_total(lane, LIF_L_BAD);
+  exp_count[CNT_ALIGN_LOSS] = 3;
+  exp_alarm[AL_LANE_SLIP+lane] = 1'b1;
+  exp_alarm[AL_LANE_LOSS+lane] = 1'b1;
+  exp_alarm[AL_ALIGN_LOSS]     = 1'b1;
 endtask
 
 task automatic test_ber(int marker_periods);
@@ -375,12 +775,13 @@ task automatic test_rstlane();
   rx_rst_req[test_lane] = 1'b1;
   wait_cycles(40);
 
-  // Release so that the first word taken holds the lane's next marker
+  // Release so that the lane's next marker is sampled at the fourth lane
+  // edge, the first word taken at the latest
   position = lif_c_position(test_lane);
   marker   = lif_c_marker_after(test_lane, position + 64);
   target   = (64 * marker + lif_c_delay(test_lane)) / 64;
   rx_side_end[test_lane]  = 0.0;
-  rx_release_k[test_lane] = target - 2;
+  rx_release_k[test_lane] = target - 3;
   rx_rst_req[test_lane]   = 1'b0;
   while (rx_side_end[test_lane] == 0.0) @(posedge clk);
   t_end = rx_side_end[test_lane];
@@ -446,13 +847,242 @@ task automatic test_rsttx();
   tally.check("TX_RUNNING low in the lane reset", stopped, "");
   tally.check("transmit lanes carry fill in the lane reset", tx_data_in_reset == 0,
               $sformatf("%0d lane words", tx_data_in_reset));
-  tally.check("tx_req low in the lane reset", req_in_txreset == 0, $sformatf("%0d edges", req_in_txreset));
+  tally.check("tx_req low from edge 4 after the fall", req_in_txreset == 0, $sformatf("%0d edges", req_in_txreset));
   // Entries due while the FIFO is in reset are lost with it
   tally.check("first word after the lane reset sent first", txc.first_after_skip == tx_total_at_reset,
               $sformatf("first entry after restart %0d, first entry of a word taken after the reset %0d",
                         txc.first_after_skip, tx_total_at_reset));
   $display("first entry sent after the transmit lane reset: %0d, first entry of a word taken after it: %0d",
            txc.first_after_skip, tx_total_at_reset);
+endtask
+
+// Lane reset asserted at each phase of clk, released with the marker in the
+// first word taken
+task automatic test_rstphase();
+  int     lane;
+  longint position;
+  longint marker;
+  longint target;
+  longint first_edge;
+  longint from_event;
+  real    t_fall;
+  real    t_end;
+  int     last_before;
+  int     cleared;
+  bit     ok_cleared;
+  bit     others_kept;
+  string  label;
+  lane         = test_lane;
+  offset[lane] = 0;
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(1.0);
+
+  for (int index = 0; index < RESET_PHASES; index++) begin
+    label = $sformatf("lane reset %0.1f ps after a clk edge", reset_phase(index));
+    rxc.disturb(-1);
+    status_log.delete();
+    status_cycle.delete();
+    poll_period = 1;
+    wait_cycles(12);
+
+    // Fall
+    @(posedge clk);
+    #(reset_phase(index));
+    rx_rst_now[lane] = 1'b1;
+    rx_rst_req[lane] = 1'b1;
+    t_fall           = $realtime;
+    first_edge       = edge_at_or_after(t_fall);
+    $display("%s: fall at %0.1f ps, clk edge 1 at %0.1f ps", label, t_fall, edge_time(first_edge));
+    wait_cycles(24);
+    rx_rst_now[lane] = 1'b0;
+    poll_period      = 0;
+    wait_apb();
+
+    // STATUS registered before edge 1 shows the lane locked, from edge 4 on
+    // it shows the lane neither locked nor active
+    last_before      = -1;
+    cleared     = 0;
+    ok_cleared  = 1'b1;
+    others_kept = 1'b1;
+    foreach (status_log[entry]) begin
+      for (int other = 0; other < 4; other++)
+        if (other != lane && !status_log[entry][ST_LOCKED+other]) others_kept = 1'b0;
+      if (status_edge(entry) < first_edge) last_before = entry;
+      if (status_edge(entry) >= first_edge + 3) begin
+        cleared++;
+        if (status_log[entry][ST_LOCKED+lane] || status_log[entry][ST_ACTIVE+lane]) ok_cleared = 1'b0;
+      end
+    end
+    tally.check("lane locked before its reset", last_before >= 0 && status_log[last_before][ST_LOCKED+lane],
+                label);
+    tally.check("LANE_LOCKED and LANE_ACTIVE clear from edge 4 after the fall",
+                ok_cleared && cleared > 0, $sformatf("%s: %0d reads", label, cleared));
+    tally.check("other lanes keep their lock", others_kept, label);
+
+    // Rise, with an APB read in the first cycle after it
+    position = lif_c_position(lane);
+    marker   = lif_c_marker_after(lane, position + 64);
+    target   = (64 * marker + lif_c_delay(lane)) / 64;
+    rx_side_end[lane]  = 0.0;
+    rise_seen_low      = 1'b0;
+    rise_watch         = lane;
+    from_event         = lif_l_events(lane);
+    rx_release_k[lane] = target - 3;
+    rx_rst_req[lane]   = 1'b0;
+    while (rx_side_end[lane] == 0.0) @(posedge clk);
+    t_end = rx_side_end[lane];
+    wait_apb();
+    tally.check("APB read in the first cycle after the lane reset", apb.by_tag["after_rise"].done &&
+                apb.by_tag["after_rise"].done_cycle == rise_edge + 3 && !apb.by_tag["after_rise"].slverr &&
+                !apb.by_tag["after_rise"].rdata[ST_LOCKED+lane],
+                $sformatf("%s: done at cycle %0d, rise seen at %0d, STATUS 0x%h", label,
+                          apb.by_tag["after_rise"].done_cycle, rise_edge, apb.by_tag["after_rise"].rdata));
+
+    poll_period = POLL_CYCLES;
+    status_log.delete();
+    status_cycle.delete();
+    wait_data($sformatf("realignment after %s", label), t_end, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+    check_relock(lane, from_event, t_fall, label);
+    poll_period = 0;
+    wait_apb();
+    wait_frames(0.5);
+  end
+  show_events(lane, 0);
+  exp_count[CNT_ALIGN_LOSS] = RESET_PHASES;
+  exp_alarm[AL_ALIGN_LOSS]  = 1'b1;
+endtask
+
+real tx_rise_time;
+
+always @(posedge tx_lane_rst_n) tx_rise_time = $realtime;
+
+// Transmit lane reset asserted at each phase of clk, from a quiet source
+// that answers the first request after it at once
+task automatic test_txphase();
+  longint first_edge;
+  longint rise_first;
+  longint allowed[$];
+  longint reqs_before;
+  longint deadline;
+  real    t_fall;
+  real    lane_edges[$];
+  int     last_before;
+  int     cleared;
+  bit     ok_cleared;
+  bit     kept;
+  string  label;
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(1.0);
+  tx_data_in_reset = 0;
+
+  for (int index = 0; index < RESET_PHASES; index++) begin
+    label = $sformatf("transmit lane reset %0.1f ps after a clk edge", reset_phase(index));
+    txc.allowed_gap_runs++;
+    txc.allowed_skips++;
+    txc.first_after_gap = -1;
+    status_log.delete();
+    status_cycle.delete();
+    poll_period = 1;
+
+    // The entries of the last word pair are written six edges after it
+    tx_quiet_arm = 1'b1;
+    while (!tx_quiet) @(posedge clk);
+    wait_cycles(6);
+    req_skew_on = 1'b0;
+    reqs_before = req_in_txreset;
+
+    // Fall
+    @(posedge clk);
+    #(reset_phase(index));
+    tx_rst_now        = 1'b1;
+    tx_rst_req        = 1'b1;
+    t_fall            = $realtime;
+    first_edge        = edge_at_or_after(t_fall);
+    $display("%s: fall at %0.1f ps, clk edge 1 at %0.1f ps", label, t_fall, edge_time(first_edge));
+    tx_total_at_reset = lif_m_tx_total();
+    wait_cycles(4);
+    tx_wait_request = 1'b1;
+    wait_cycles(20);
+    tx_rst_now  = 1'b0;
+    poll_period = 0;
+    wait_apb();
+
+    // tx_req low from edge 4, TX_RUNNING clear in STATUS registered from
+    // edge 4, the frame lock kept
+    last_before     = -1;
+    cleared    = 0;
+    ok_cleared = 1'b1;
+    kept       = 1'b1;
+    foreach (status_log[entry]) begin
+      if (!status_log[entry][ST_TX_LOCKED]) kept = 1'b0;
+      if (status_edge(entry) < first_edge) last_before = entry;
+      if (status_edge(entry) >= first_edge + 3) begin
+        cleared++;
+        if (status_log[entry][ST_TX_RUNNING]) ok_cleared = 1'b0;
+      end
+    end
+    tally.check("transmit lanes running before the reset", last_before >= 0 && status_log[last_before][ST_TX_RUNNING],
+                label);
+    tally.check("TX_RUNNING clear from edge 4 after the fall", ok_cleared && cleared > 0,
+                $sformatf("%s: %0d reads", label, cleared));
+    tally.check("transmit frame lock kept through the lane reset", kept, label);
+    tally.check("tx_req low from edge 4 after the fall", req_in_txreset == reqs_before,
+                $sformatf("%s: %0d requests", label, req_in_txreset - reqs_before));
+
+    // Rise, with an APB read in the first cycle after it
+    tx_edge_log.delete();
+    tx_edge_log_on = 1'b1;
+    rise_seen_low  = 1'b0;
+    rise_watch     = 4;
+    tx_release_k   = tx_k + 2;
+    tx_rst_req     = 1'b0;
+    deadline       = cycle + 200;
+    while (tx_wait_request && cycle < deadline) @(posedge clk);
+    tx_edge_log_on = 1'b0;
+    wait_apb();
+    tally.check("APB read in the first cycle after the transmit lane reset",
+                apb.by_tag["after_rise"].done && apb.by_tag["after_rise"].done_cycle == rise_edge + 3 &&
+                !apb.by_tag["after_rise"].slverr && !apb.by_tag["after_rise"].rdata[ST_TX_RUNNING] &&
+                apb.by_tag["after_rise"].rdata[ST_TX_LOCKED],
+                $sformatf("%s: done at cycle %0d, rise seen at %0d, STATUS 0x%h", label,
+                          apb.by_tag["after_rise"].done_cycle, rise_edge, apb.by_tag["after_rise"].rdata));
+
+    // First request at clk edge 3 or 4 after the third or fourth lane edge,
+    // and not before clk edge 3 after the write side leaves reset
+    lane_edges.delete();
+    foreach (tx_edge_log[entry]) if (tx_edge_log[entry] >= tx_rise_time) lane_edges.push_back(tx_edge_log[entry]);
+    allowed.delete();
+    for (int lane_edge = 2; lane_edge <= 3 && lane_edge < lane_edges.size(); lane_edge++)
+      for (int step = 2; step <= 3; step++) allowed.push_back(edge_at_or_after(lane_edges[lane_edge]) + step);
+    rise_first = edge_at_or_after(tx_rise_time);
+    tally.check("first tx_req after the transmit lane reset on time", !tx_wait_request &&
+                tx_first_request inside {allowed} && tx_first_request >= rise_first + 3,
+                $sformatf("%s: raised at clk edge %0d after the rise, allowed %p after it", label,
+                          tx_first_request - rise_first + 1, allowed));
+    $display("measure %s: first tx_req at clk edge %0d after the rise", label,
+             tx_first_request - rise_first + 1);
+
+    // The word that answers it is the first entry sent
+    wait_cycles(80);
+    tally.check("first word after the transmit lane reset sent first",
+                txc.first_after_gap == tx_total_at_reset,
+                $sformatf("%s: first entry after the gap %0d, entry of the first word after the reset %0d",
+                          label, txc.first_after_gap, tx_total_at_reset));
+
+    tx_reqs        = 0;
+    tx_lane_cycles = 0;
+    req_skew_min   = 1 << 30;
+    req_skew_max   = -(1 << 30);
+    req_skew_on    = 1'b1;
+    req_skew_from  = cycle + 200;
+    wait_cycles(300);
+  end
+  tally.check("transmit lanes carry fill in the lane reset", tx_data_in_reset == 0,
+              $sformatf("%0d lane words", tx_data_in_reset));
 endtask
 
 task automatic test_txlock();
@@ -493,7 +1123,6 @@ endtask
 // ---------------------------------------------------------------------------
 always @(posedge clk) begin
   if (active && first_active_cycle == 0) first_active_cycle = cycle;
-  if (active && !tx_lane_rst_n && tx_req) req_in_txreset++;
 end
 
 initial begin
@@ -513,6 +1142,7 @@ initial begin
   end
   src_on       = 1'b1;
   apb_allowed  = 1'b1;
+  rise_watch   = -1;
   ctrl_q       = LIF_CTRL_RESET[1:0];
   req_skew_min = 1 << 30;
   req_skew_max = -(1 << 30);
@@ -559,6 +1189,11 @@ initial begin
     "rstcore":   test_rstcore();
     "rstlane":   test_rstlane();
     "rsttx":     test_rsttx();
+    "rstphase":  test_rstphase();
+    "txphase":   test_txphase();
+    "fasnear":   test_fasnear();
+    "fasslip":   test_fasslip();
+    "slipbits":  test_slip();
     "fasemul":   test_fasemul();
     "txlock":    test_txlock();
     default:     tally.check("known test name", 1'b0, test_name);
