@@ -33,9 +33,13 @@ module sx_lif_afifo_chk #(
   // Shadow of the stored words
   // ===========================================================================
 
-  // Both sides are reset together by the combined resets of the top, so the
-  // two counts restart together.
+  // Both counts restart once both sides have been in reset together. A lane
+  // reset takes the lane side at once and the clk side two or three clk
+  // edges later, and the clk side may take undefined words in between, so
+  // the checks that compare the two sides are off from the first side's
+  // reset until both are in reset.
   logic        [WIDTH-1:0] shadow      [SHADOW_DEPTH];
+  bit                      apart = 1'b0;
   int unsigned             write_count;
   int unsigned             read_count;
   int                      stored;
@@ -56,6 +60,10 @@ module sx_lif_afifo_chk #(
       read_count <= read_count + 1;
     end
   end
+
+  always @(negedge wr_rst_n) if (rd_rst_n) apart = 1'b1;
+  always @(negedge rd_rst_n) if (wr_rst_n) apart = 1'b1;
+  always @(wr_rst_n or rd_rst_n) if (!wr_rst_n && !rd_rst_n) apart = 1'b0;
 
   assign stored = int'(write_count - read_count);
 
@@ -96,16 +104,16 @@ module sx_lif_afifo_chk #(
   else $error("a_wr_gray_code: gray pointer does not encode the write pointer");
 
   a_wr_no_excess :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) stored <= DEPTH)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || apart) stored <= DEPTH)
   else $error("a_wr_no_excess: %0d words stored in %0d entries", stored, DEPTH);
 
   a_wr_level_bound :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || apart)
       int'(afifo_wr_level) >= stored && int'(afifo_wr_level) <= DEPTH)
   else $error("a_wr_level_bound: write level %0d with %0d stored", afifo_wr_level, stored);
 
   a_wr_empty_after_reset :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || apart)
       (write_count == 0) |-> (afifo_wr_level == 0 && !afifo_wr_full))
   else $error("a_wr_empty_after_reset: write level %0d before the first write", afifo_wr_level);
 
@@ -146,22 +154,22 @@ module sx_lif_afifo_chk #(
   else $error("a_rd_gray_code: gray pointer does not encode the read pointer");
 
   a_rd_stored :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) afifo_rd_accept |-> stored > 0)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || apart) afifo_rd_accept |-> stored > 0)
   else $error("a_rd_stored: read of word %0d with none stored", read_count);
 
   a_rd_level_bound :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) int'(afifo_rd_level) <= stored)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || apart) int'(afifo_rd_level) <= stored)
   else $error("a_rd_level_bound: read level %0d with %0d stored", afifo_rd_level, stored);
 
   // The write count is taken across the crossing, which is safe here because
   // the read side cannot see a write earlier than two read-clock edges later.
   a_rd_empty_after_reset :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || apart)
       (write_count == 0) |-> (afifo_rd_empty && afifo_rd_level == 0))
   else $error("a_rd_empty_after_reset: read side not empty before the first write");
 
   a_rd_order :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || apart)
       afifo_rd_accept |-> afifo_rd_data == shadow[read_count%SHADOW_DEPTH])
   else
     $error(

@@ -31,7 +31,10 @@ module sx_lif_tx_chk (
   // Request credit
   // ===========================================================================
 
-  // Both counts restart with the combined reset of the FIFO
+  // The lane count restarts at the fall of the lane reset and the request
+  // count two or three clk edges later, when the core side takes it. Requests
+  // may go on in between, so the credit is not checked while the lane reset
+  // is low.
   int unsigned lane_cycles;
   int unsigned requests;
   int          outstanding;
@@ -54,12 +57,14 @@ module sx_lif_tx_chk (
 
   assign outstanding = int'(lane_cycles - requests);
 
+  // From the second edge on, as a_outputs_low_in_reset of sx_csr_chk
   a_req_in_reset :
-  assert property (@(posedge clk) !txq_core_rst_n |-> !tx_req)
+  assert property (@(posedge clk) (1'b1 ##1 !txq_core_rst_n) |-> !tx_req)
   else $error("a_req_in_reset: tx_req during the reset of the FIFO core side");
 
   a_req_not_ahead :
-  assert property (@(posedge clk) disable iff (!txq_core_rst_n) tx_req |-> outstanding > 0)
+  assert property (@(posedge clk) disable iff (!txq_core_rst_n || !tx_lane_rst_n)
+      tx_req |-> outstanding > 0)
   else $error("a_req_not_ahead: request %0d with %0d lane cycles", requests, lane_cycles);
 
   a_req_lag :
