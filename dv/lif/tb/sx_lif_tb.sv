@@ -114,17 +114,13 @@ module sx_lif_tb;
   real             clk_first;
 
   // Lane and transmit lane resets at a chosen phase
-  real             rst_fall_time;
-  longint          rst_fall_edge;
   int              rise_watch;
   bit              rise_seen_low;
   longint          rise_edge;
   bit              tx_quiet_arm;
   bit              tx_quiet;
-  longint          tx_quiet_edge;
   bit              tx_wait_request;
   longint          tx_first_request;
-  longint          req_after_fall;
 
   // Expectations at the end
   bit        [31:0] exp_status;
@@ -170,10 +166,12 @@ module sx_lif_tb;
     end
     ctrl_edge = ctrl_q;
 
-    // Quiet while in reset
+    // Quiet while in reset. tx_req is held from the second edge on, because
+    // from random state a reset that starts low gives its flop no falling
+    // edge, and the first clk edge samples it before clearing it.
     if (!active) begin
       if (psel && penable && pready) pready_in_reset++;
-      if (tx_req) req_in_reset++;
+      if (tx_req && cycle > 1) req_in_reset++;
     end
 
     // Transmit words taken at this edge
@@ -265,7 +263,6 @@ module sx_lif_tb;
     if (tx_quiet_arm && lif_m_tx_word() % 2 == 1) begin
       tx_quiet      = 1'b1;
       tx_quiet_arm  = 1'b0;
-      tx_quiet_edge = cycle;
     end
     if (tx_quiet) next_valid = 1'b0;
     next_data = '0;
