@@ -368,7 +368,12 @@ test within one.
        candidate. It is discarded by a good marker at the locked offset and
        taken as the slip only when the marker is bad. A hit in the marker
        word at another offset is preferred to it.
-     - The emulated-marker tests and slip tests of test-lif.
+     - ``lif-fas-near-0`` to ``-3`` (an exact FAS one word before, in and
+       after a good marker of each lane, no slip), ``lif-fas-slip-0`` to
+       ``-3`` (emulated FAS with a corrupted marker), ``lif-slip-bits-0`` to
+       ``-3`` and ``lif-li2-slip-0`` to ``-3`` (slips by 1, 31, 63 bits and a
+       word), all against the model. On the RTL before the fix
+       ``lif-fas-near-*`` failed with a slip and a loss of alignment.
    * - LI7
      - A single lane reset (or the transmit lane reset) reaches the core
        side through a synchronizer that asserts at once. The flops of
@@ -381,4 +386,7 @@ test within one.
        reset by rst_n, so it asserts and releases on clk edges. The lane
        resets are timed as data into clk, and the synchronized resets by
        recovery and removal on clk.
-     - The reset phase tests of test-lif.
+     - ``lif-rst-lane-phase-0`` to ``-3`` and ``lif-rst-tx-phase`` (each
+       reset at 12 phases of clk in traffic, an APB read in the first cycle
+       after release, every word against the model), with the bound checker
+       sx_lif_edge_chk, which failed on the RTL before the fix.
