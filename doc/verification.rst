@@ -371,12 +371,16 @@ The checks below are all in ``make test`` unless stated otherwise.
        the budget says
      - 35 passed
      - ``make params``
-   * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass,
-       sx_dat_dly and the own task of sx_itr at 32 rows proved unbounded at
-       the sizes listed in the formal proofs datasheet, every cover reached
-     - 14 of 14 passed (the own task of sx_itr in 65 s); the cross task
-       of sx_itr is undecided and sits in ``make formal-long``, which
-       therefore fails (README known issue 6)
+   * - the three invariants of the iterated path by composed contracts
+       (sequencer, correction FIFO, own and cross tasks of sx_itr at 32
+       rows, valid and sof delay of sx_rxc and sx_aln_rx), and sx_itr_xq,
+       sx_dat_fq with sx_dat_bank, sx_itr_adm, the sx_syn bypass and
+       sx_dat_dly, unbounded at the sizes of the formal proofs datasheet,
+       every cover reached
+     - 21 of 21 passed in 497 s at a load average of 16 to 21; each
+       planted fault of the iterated path fails its bmc task with a trace.
+       ``make formal-long`` fails, because the sx_itr_xq proof at the full
+       entry width is undecided after two attempts of 1,200 s
      - ``formal``, ``formal-long``
    * - sx_lif_afifo with two unrelated clocks at four sizes and the deskew
        lockstep read of sx_lif_dsk, unbounded, covers reached
@@ -390,8 +394,8 @@ The checks below are all in ``make test`` unless stated otherwise.
      - ``coverage``
    * - mutants of every unit (deliberate test bugs,
        ``dv/mutants/mutants.tsv``)
-     - 30 live rows: 29 killed, m14 proved equivalent with eqy, none
-       waived, 6 dropped because their lines are gone
+     - 38 rows, 30 live: 29 killed, m14 proved equivalent with eqy, none
+       waived, 8 dropped because their lines are gone
      - ``mutants``
 
 4 Late superframes, line stops and control edges
