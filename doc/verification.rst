@@ -122,13 +122,12 @@ were compiled at -O2 throughout and now use the levels of the top-level
 benches. The loop bench of ``test-lif`` took 1,251 s of CPU time to build
 at -O2 and 567 s at the lower levels, both without the compiler cache, and
 ``lif-li3`` ran for 52.5 s and 44.9 s on them. ``lif-loop`` and ``lif-li1``
-ran for 42.5 s and 47.1 s at the lower levels. On this tree ``lif-li3``
-fails at both levels, on a_rd_level_bound and a_rd_empty_after_reset of
-sx_lif_afifo_chk, although it passed in the 2-core run of section 2.3 on
-the tree before the latest line interface changes. Coverage builds its own
-instrumented copy of every bench, at -O1 since the measurement of section
-2.3. The runs of the mutant runner without a mutant use the builds of
-``make test`` in the working tree.
+ran for 42.5 s and 47.1 s at the lower levels. Before the latest change to
+sx_lif_afifo_chk, ``lif-li3`` failed at both levels on a_rd_level_bound and
+a_rd_empty_after_reset. On this tree it passes at the lower levels.
+Coverage builds its own instrumented copy of every bench, at -O1 since the
+measurement of section 2.3. The runs of the mutant runner without a mutant
+use the builds of ``make test`` in the working tree.
 
 The small unit benches keep their levels, because their C++ compile is
 mostly the Verilator headers and run-time library. The aligner bench took
@@ -237,18 +236,19 @@ step passing, on the tree before the compiler cache, the order of section
 2 and the C++ levels of section 2.1. That time has not been measured again.
 
 The same ``.ci/run`` on that tree was run on 2 cores (``taskset -c 0,1``)
-of the shared machine. Its make started the coverage runs, the last step
-of its first pass, at 1,558 s, started the build of ``test-bdc`` at
-2,065 s and the mutant runner at 4,411 s. At 7,245 s it was still running
-the top-level coverage tests, 6 of 17 done, so the tree before these
-changes exceeds the CI limit of 120 minutes on 2 cores. In that run each
-top-level coverage test took 199 to 388 s, and each row of the mutant
-runner 32 to 214 s, one at a time.
+of the shared machine. It passed every step in 9,180 s (2 hours 33 minutes)
+with 15,181 s of user and 556 s of system CPU time, and its largest process
+reached 3.6 GB, so the tree before these changes exceeds the CI limit of
+120 minutes on 2 cores. Its make started the coverage runs, the last step
+of its first pass, at 1,558 s, started the build of ``test-bdc`` at 2,065 s
+and the mutant runner at 4,411 s. The mutant runner ended at 7,661 s and
+the coverage runs at 9,167 s, one test or row at a time. Each top-level
+coverage test took 133 to 388 s and each mutant row 32 to 214 s.
 
 ``.ci/run`` on this tree was run with 2 jobs (OMP_NUM_THREADS=2, so that
 nproc gives 2) on cores 2 to 7 of the shared machine, at a load average of
 17 to 33. The mutant runner started after about 1,650 s. The run was
-stopped at 4,476 s, before the end, with 19 of the 28 live mutant rows
+stopped at 4,476 s, before the end, with 19 of its 28 live mutant rows
 killed or proved equivalent and the two top-level builds and 3 unit tests
 of coverage done, so no whole-run figure exists for the tree after these
 changes. The CPU times of the steps it finished are listed below against a
