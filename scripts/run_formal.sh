@@ -32,9 +32,10 @@ long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
   "sx_itr cross"
+  "sx_lif_dsk_frame cover"
 )
 
-# Line interface FIFO and deskew
+# Line interface FIFO, deskew, fill and lane lock
 lif=(
   "sx_lif_afifo prove"
   "sx_lif_afifo depth8"
@@ -43,6 +44,9 @@ lif=(
   "sx_lif_afifo cover"
   "sx_lif_dsk prove"
   "sx_lif_dsk cover"
+  "sx_lif_dsk_frame prove"
+  "sx_lif_rxm prove"
+  "sx_lif_rxm cover"
 )
 
 case "${1:-}" in
