@@ -26,6 +26,11 @@ faults=(
   "dsk_level_both#sx_lif_dsk#rtl/sx_lif_dsk.v#end else if (!dsk_wr_en[buf_lane] && dsk_rd_en) begin#end else if (dsk_rd_en) begin"
   "dsk_not_open#sx_lif_dsk#rtl/sx_lif_dsk.v#&& (dsk_open_q[lane] ||#&& (1'b0 ||"
   "dsk_full_late#sx_lif_dsk#rtl/sx_lif_dsk.v#== LEVEL_FULL);#== LEVEL_FULL + 1'b1);"
+  "dsk_fcnt_unchecked#sx_lif_dsk_frame#rtl/sx_lif_dsk.v#!((&dsk_rd_sof) && dsk_fcnt_same);#!(&dsk_rd_sof);"
+  "dsk_sof_partial#sx_lif_dsk_frame#rtl/sx_lif_dsk.v#((|dsk_rd_sof) || dsk_first_read)#(dsk_first_read)"
+  "rxm_fill_short#sx_lif_rxm#rtl/sx_lif_rxm.v#(rxm_fill_cnt_q == FILL_WORDS);#(rxm_fill_cnt_q == FILL_WORDS - 1'b1);"
+  "rxm_no_restart#sx_lif_rxm#rtl/sx_lif_rxm.v#if (rxm_loss) begin#if (1'b0) begin"
+  "rxm_rate_early#sx_lif_rxm#rtl/sx_lif_rxm.v#? rxm_xor_valid_q : rxm_tick_q;#? rxm_xor_valid_q : rxm_acc_sum[RATE_W];"
 )
 
 selected=("$@")
