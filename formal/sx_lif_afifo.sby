@@ -3,8 +3,11 @@ prove prove_task
 depth8 prove_task
 depth16 prove_task
 slices prove_task
+tx prove_task
+tx16 prove_task
 bmc
 cover
+cover_tx
 
 [options]
 prove_task: mode prove
@@ -13,6 +16,8 @@ bmc: mode bmc
 bmc: depth 40
 cover: mode cover
 cover: depth 40
+cover_tx: mode cover
+cover_tx: depth 40
 multiclock on
 timeout 1200
 
@@ -25,6 +30,9 @@ prove: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --t
 depth8: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=3 -G ADDR_W=3
 depth16: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=4
 slices: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=66 -G ADDR_W=2
+tx: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=2 -G LANE_SIDE=1
+tx16: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=4 -G LANE_SIDE=1
+cover_tx: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=2 -G LANE_SIDE=1
 bmc: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=2
 cover: read_slang -D FORMAL -I . sx_sync.v sx_lif_afifo.v sx_lif_afifo_fv.sv --top sx_lif_afifo_fv -G WIDTH=2 -G ADDR_W=2
 prep -top sx_lif_afifo_fv

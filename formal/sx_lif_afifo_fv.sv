@@ -3,14 +3,18 @@
 // =============================================================================
 
 module sx_lif_afifo_fv #(
-    parameter WIDTH  = 2,
-    parameter ADDR_W = 2
+    parameter WIDTH     = 2,
+    parameter ADDR_W    = 2,
+    parameter LANE_SIDE = 0
 ) (
     input logic             wr_clk,
     input logic             rd_clk,
     input logic             reset_request,
+    input logic             lane_request,
     input logic             wr_release,
     input logic             rd_release,
+    input logic             wr_follow,
+    input logic             rd_follow,
     input logic             afifo_wr_en,
     input logic [WIDTH-1:0] afifo_wr_data,
     input logic             afifo_rd_en,
@@ -49,30 +53,77 @@ module sx_lif_afifo_fv #(
   // Resets
   // ===========================================================================
 
-  // One request asserts both resets at once. Each side is released on a
-  // falling edge of its own clock, so a release never meets a rising edge,
-  // and the two releases are independent.
+  // The core request asserts both resets at once. The lane request asserts
+  // the lane side at once (the write side of a receive FIFO, LANE_SIDE 0,
+  // or the read side of the transmit FIFO, LANE_SIDE 1), and the core side
+  // follows on an edge of its own clock that the solver picks. The lane
+  // reset is held until the core side is in reset, which the minimum lane
+  // reset width guarantees. Every change is made on a falling edge of the
+  // side's own clock or asynchronously, so no change meets a rising edge,
+  // and the releases are independent.
   logic wr_rst_n;
   logic rd_rst_n;
+  logic lane_q;
+  logic wr_lane;
+  logic rd_lane;
+  logic any_request;
+  logic wr_async;
+  logic rd_async;
 
+  assign wr_lane     = lane_q && LANE_SIDE == 0;
+  assign rd_lane     = lane_q && LANE_SIDE == 1;
+  assign any_request = reset_request || lane_q;
+  assign wr_async    = reset_request || wr_lane;
+  assign rd_async    = reset_request || rd_lane;
+
+  initial lane_q = 1'b0;
   initial wr_rst_n = 1'b0;
   initial rd_rst_n = 1'b0;
 
-  always @(negedge wr_clk or posedge reset_request) begin
-    if (reset_request) begin
+  if (LANE_SIDE == 0) begin : g_lane_wr
+    always @(negedge rd_clk or posedge lane_request) begin
+      if (lane_request) begin
+        lane_q <= 1'b1;
+      end else if (!rd_rst_n) begin
+        lane_q <= 1'b0;
+      end
+    end
+  end else begin : g_lane_rd
+    always @(negedge wr_clk or posedge lane_request) begin
+      if (lane_request) begin
+        lane_q <= 1'b1;
+      end else if (!wr_rst_n) begin
+        lane_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(negedge wr_clk or posedge wr_async) begin
+    if (wr_async) begin
       wr_rst_n <= 1'b0;
-    end else if (wr_release) begin
+    end else if (rd_lane && wr_follow) begin
+      wr_rst_n <= 1'b0;
+    end else if (!any_request && wr_release) begin
       wr_rst_n <= 1'b1;
     end
   end
 
-  always @(negedge rd_clk or posedge reset_request) begin
-    if (reset_request) begin
+  always @(negedge rd_clk or posedge rd_async) begin
+    if (rd_async) begin
       rd_rst_n <= 1'b0;
-    end else if (rd_release) begin
+    end else if (wr_lane && rd_follow) begin
+      rd_rst_n <= 1'b0;
+    end else if (!any_request && rd_release) begin
       rd_rst_n <= 1'b1;
     end
   end
+
+  // While the core side has not yet followed a lane reset, it runs against
+  // a lane side in reset: the read side may take undefined words and words
+  // written may be lost. No property is checked in that window.
+  logic window;
+
+  assign window = (wr_lane && rd_rst_n) || (rd_lane && wr_rst_n);
 
   // ===========================================================================
   // Design
@@ -205,6 +256,7 @@ module sx_lif_afifo_fv #(
   // ===========================================================================
 
   always @* begin
+    if (!window) begin
     // No overflow and no underflow
     a_in_flight : assert (in_flight <= DEPTH);
     a_rd_has_word : assert (afifo_rd_empty || in_flight != 0);
@@ -220,6 +272,7 @@ module sx_lif_afifo_fv #(
     if (wr_rst_n && rd_rst_n && !wrote_q) begin
       a_rst_empty :
       assert (afifo_rd_empty && afifo_rd_level == 0 && !afifo_wr_full && afifo_wr_level == 0);
+    end
     end
   end
 
@@ -245,6 +298,8 @@ module sx_lif_afifo_fv #(
     a_wr_gray : assert (u_dut.afifo_wr_gray_q == (wr_bin ^ (wr_bin >> 1)));
     a_rd_gray : assert (u_dut.afifo_rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
 
+    if (!window) begin
+
     // Synchronizer stages hold older pointers in order
     a_rd_chain : assert (rd_chain_sum == in_flight);
     a_wr_chain : assert (wr_chain_sum == wr_window);
@@ -265,6 +320,7 @@ module sx_lif_afifo_fv #(
     if (track_armed_q && !track_done_q) begin
       a_track_window : assert (ahead(rd_count_q, track_index_q) < in_flight);
       a_track_entry : assert (entry[track_index_q[ADDR_W-1:0]] == track_data_q);
+    end
     end
   end
 
@@ -291,6 +347,16 @@ module sx_lif_afifo_fv #(
     end
   end
 
+  logic lane_after_full_q;
+
+  initial lane_after_full_q = 1'b0;
+
+  always @(posedge lane_request) begin
+    if (was_full_q) begin
+      lane_after_full_q <= 1'b1;
+    end
+  end
+
   always @* begin
     c_full : cover (wr_rst_n && rd_rst_n && afifo_wr_full);
     c_track_wrapped :
@@ -299,6 +365,9 @@ module sx_lif_afifo_fv #(
     c_reset_when_full : cover (was_full_q && reset_request);
     c_read_after_reset :
     cover (reset_after_full_q && track_head && afifo_rd_en && !afifo_rd_empty && wr_rst_n && rd_rst_n);
+    c_lane_window : cover (window && (LANE_SIDE == 0 ? !afifo_rd_empty : !afifo_wr_full && in_flight != 0));
+    c_after_lane_reset :
+    cover (lane_after_full_q && track_head && afifo_rd_en && !afifo_rd_empty && wr_rst_n && rd_rst_n);
   end
 
 endmodule
