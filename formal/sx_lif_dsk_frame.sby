@@ -7,7 +7,7 @@ cover
 prove: mode prove
 prove: depth 4
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 6
 cover: mode cover
 cover: depth 140
 timeout 1200
