@@ -220,7 +220,7 @@ module sx_lif_dsk_frame_fv (
   // start leaves on all four lanes with one frame count or not at all
   always @* begin
     if (rst_n && check_q && dsk_valid) begin
-      a_sof_all : assert (dsk_sof == (&rec_sof_q));
+      a_sof_all : assert (dsk_sof == (&rec_sof_q) && (|rec_sof_q) == (&rec_sof_q));
       if (dsk_sof) begin
         a_fcnt_same : assert (fcnt_same && dsk_fcnt == rec_fcnt_q[0]);
       end

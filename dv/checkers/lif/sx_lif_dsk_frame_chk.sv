@@ -62,13 +62,16 @@ module sx_lif_dsk_frame_chk #(
   end
 
   logic all_sof;
+  logic any_sof;
   logic fcnt_same;
 
   always_comb begin
     all_sof   = 1'b1;
+    any_sof   = 1'b0;
     fcnt_same = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       if (!head_q[lane][EntryW-1]) all_sof = 1'b0;
+      if (head_q[lane][EntryW-1]) any_sof = 1'b1;
       if (head_q[lane][LANE_W+:FCNT_W] != head_q[0][LANE_W+:FCNT_W]) fcnt_same = 1'b0;
     end
   end
@@ -83,8 +86,8 @@ module sx_lif_dsk_frame_chk #(
 
   a_sof_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (head_valid_q && dsk_valid) |-> (dsk_sof == all_sof))
-  else $error("a_sof_all: frame start %0b with lane frame starts of the read %0b", dsk_sof, all_sof);
+      (head_valid_q && dsk_valid) |-> (dsk_sof == all_sof && any_sof == all_sof))
+  else $error("a_sof_all: frame start %0b, lanes of the read all %0b, any %0b", dsk_sof, all_sof, any_sof);
 
   a_fcnt_same :
   assert property (@(posedge clk) disable iff (!rst_n)
