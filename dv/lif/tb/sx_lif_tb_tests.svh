@@ -561,6 +561,7 @@ initial begin
     "rsttx":     test_rsttx();
     "fasemul":   test_fasemul();
     "txlock":    test_txlock();
+`include "sx_lif_tb_mutcases.svh"
     default:     tally.check("known test name", 1'b0, test_name);
   endcase
   final_checks();
