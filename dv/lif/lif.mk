@@ -31,6 +31,8 @@ LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial u
                   -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(LIF_BUILD_JOBS) \
                   $(LIF_INC) -I$(LIF_DIR)/tb \
                   -CFLAGS "-O2 -I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)"
+# Extra build flags, for example a lower C++ optimization for mutant copies
+LIF_VFLAGS     += $(LIF_EXTRA_VFLAGS)
 LIF_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+10000000
 
 LIF_TB         := $(LIF_BUILD)/tb/Vsx_lif_tb
@@ -93,6 +95,7 @@ LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
 LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
+LIF_T_ONE      += lif-dsk-ovf
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
 LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
                   $(LIF_T_PERM)
@@ -170,6 +173,9 @@ lif-tx-lock:
 lif-fas-emul:
 	$(call lif_run,$@,$(LIF_TB),+TEST=fasemul)
 
+lif-dsk-ovf:
+	$(call lif_run,$@,$(LIF_TB),+TEST=dskovf +LANE=1)
+
 lif-self-loop:
 	$(call lif_run,$@,$(LIF_TB),+TEST=loop)
 
@@ -192,3 +198,12 @@ lif-tests:
 test-lif: lif-build
 	@mkdir -p $(LIF_BUILD)
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory lif-tests
+
+# -----------------------------------------------------------------------------
+# Bench build alone, for the coverage and mutant runs
+# -----------------------------------------------------------------------------
+# build-lif-<test> brings up the bench that lif-<test> runs on.
+lif-tb-build: $(LIF_TB)
+
+build-lif-%: $(LIF_TB)
+	@true
