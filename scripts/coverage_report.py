@@ -10,6 +10,9 @@ import sys
 
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
+LIF_LINE_GOAL = 90.0
+LIF_BRANCH_GOAL = 90.0
+LIF_FILES = re.compile(r"^rtl/sx_lif_\w+\.v$")
 
 # -----------------------------------------------------------------------------
 # Coverage data
@@ -94,6 +97,11 @@ def main():
     parser.add_argument("--checker", required=True)
     parser.add_argument("--seconds", type=int, required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--lif-merged")
+    parser.add_argument("--lif-tests", required=True)
+    parser.add_argument("--lif-runs", type=int, required=True)
+    parser.add_argument("--lif-exclusions", required=True)
+    parser.add_argument("--lif-checker", required=True)
     args = parser.parse_args()
 
     out = []
@@ -218,6 +226,8 @@ def main():
             out.append(f"  {name}: " + ", ".join(f"{n} {o}" for n, o in missed))
     out.append("")
 
+    lif_section(args, out, failures)
+
     out.append(f"Wall time {args.seconds // 60} min {args.seconds % 60} s")
     out.append("")
     if failures:
@@ -231,6 +241,131 @@ def main():
         handle.write(text)
     sys.stdout.write(text)
     return 1 if failures else 0
+
+
+# -----------------------------------------------------------------------------
+# Line interface section
+# -----------------------------------------------------------------------------
+
+
+def lif_section(args, out, failures):
+    """Figures, cover points and CPU time of the line interface bench."""
+    out.append("Line interface tests                result        seconds   CPU seconds")
+    cpu_total = 0.0
+    with open(args.lif_tests) as handle:
+        rows = [text.split("\t") for text in handle.read().splitlines()]
+    if not rows:
+        failures.append("line interface: no test was run")
+    for row in rows:
+        if len(row) != 4:
+            raise SystemExit(f"coverage: unparsed line of {args.lif_tests}: {row}")
+        test, rc, seconds, cpu = row[0], int(row[1]), int(row[2]), row[3]
+        if not cpu:
+            failures.append(f"line interface: no CPU time for {test}")
+            cpu = "0"
+        cpu_total += float(cpu)
+        out.append(f"  {test:<32} {'passed' if rc == 0 else f'FAILED ({rc})':<12} "
+                   f"{seconds:>6}   {float(cpu):>10.1f}")
+        if rc != 0:
+            failures.append(f"{test} failed")
+    out.append(f"  {args.lif_runs} line interface runs merged, "
+               f"{cpu_total:.0f} CPU seconds for the build and tests")
+    out.append("")
+
+    if not args.lif_merged:
+        failures.append("line interface: no coverage data")
+        return
+    points, spans = read_points(args.lif_merged)
+    exclusions = read_exclusions(args.lif_exclusions)
+
+    excluded = set()
+    out.append("Line interface exclusions")
+    if not exclusions:
+        out.append("  none")
+    for name, line, kind, reason in exclusions:
+        matched = [key for key in points
+                   if key[0] in ("line", "branch") and key[1] == name and key[3] == line
+                   and (kind == "all" or key[0] == kind)]
+        if not matched:
+            failures.append(f"line interface exclusion {name}:{line} {kind} matches no point")
+        excluded.update(matched)
+        out.append(f"  {name}:{line} {kind} ({len(matched)} points): {reason}")
+    out.append("")
+
+    line_state = {}
+    for key, count in points.items():
+        if key[0] != "line" or key in excluded or not LIF_FILES.match(key[1]):
+            continue
+        for number in span_lines(spans[key], key[3]):
+            where = (key[1], number)
+            line_state[where] = line_state.get(where, True) and count > 0
+    branches = {key: count for key, count in points.items()
+                if key[0] == "branch" and key not in excluded and LIF_FILES.match(key[1])}
+
+    files = sorted({where[0] for where in line_state} | {key[1] for key in branches})
+    if not files:
+        failures.append("line interface: no sx_lif RTL points in the data")
+    out.append("Line interface per file          lines            branches")
+    total = collections.Counter()
+    for name in files:
+        lines = [hit for where, hit in line_state.items() if where[0] == name]
+        taken = [count > 0 for key, count in branches.items() if key[1] == name]
+        total["lines"] += len(lines)
+        total["lines_hit"] += sum(lines)
+        total["branches"] += len(taken)
+        total["branches_hit"] += sum(taken)
+        out.append(f"  {name:<28} {sum(lines):>5} / {len(lines):<5}    "
+                   f"{sum(taken):>5} / {len(taken):<5}")
+    out.append("")
+
+    line_pct = 100.0 * total["lines_hit"] / max(total["lines"], 1)
+    branch_pct = 100.0 * total["branches_hit"] / max(total["branches"], 1)
+    out.append(f"Line interface line coverage    {line_pct:6.2f} %  ({total['lines_hit']} of "
+               f"{total['lines']} lines, goal {LIF_LINE_GOAL:.0f} %)")
+    out.append(f"Line interface branch coverage  {branch_pct:6.2f} %  ({total['branches_hit']} of "
+               f"{total['branches']} branches, goal {LIF_BRANCH_GOAL:.0f} %)")
+    if line_pct < LIF_LINE_GOAL:
+        failures.append(f"line interface line coverage {line_pct:.2f} % below {LIF_LINE_GOAL:.0f} %")
+    if branch_pct < LIF_BRANCH_GOAL:
+        failures.append(f"line interface branch coverage {branch_pct:.2f} % below "
+                        f"{LIF_BRANCH_GOAL:.0f} %")
+    out.append("")
+
+    with open(args.lif_checker) as handle:
+        names = re.findall(r"^\s*(c_\w+)\s*:\s*$", handle.read(), re.M)
+    if not names:
+        failures.append(f"no cover points found in {args.lif_checker}")
+    hits = collections.Counter()
+    seen = set()
+    for key, count in points.items():
+        if key[0] == "user" and key[1].endswith("sx_lif_cov.sv"):
+            hits[key[2]] += count
+            seen.add(key[2])
+    out.append("Line interface cover points      hits")
+    for name in names:
+        if name not in seen:
+            out.append(f"  {name:<30} not in any passing build")
+            failures.append(f"line interface cover point {name} not built")
+        else:
+            out.append(f"  {name:<30} {hits[name]:>6}{'' if hits[name] else '   NOT HIT'}")
+            if hits[name] == 0:
+                failures.append(f"line interface cover point {name} not hit")
+    reached = sum(1 for name in names if hits[name])
+    out.append(f"Line interface cover points hit  {reached} of {len(names)}")
+    out.append("")
+
+    out.append("Line interface lines not covered")
+    for name in files:
+        missed = sorted(n for (f, n), hit in line_state.items() if f == name and not hit)
+        if missed:
+            out.append(f"  {name}: {compress(missed)}")
+    out.append("Line interface branches not taken")
+    for name in files:
+        missed = sorted({(key[3], key[2]) for key, count in branches.items()
+                         if key[1] == name and count == 0})
+        if missed:
+            out.append(f"  {name}: " + ", ".join(f"{n} {o}" for n, o in missed))
+    out.append("")
 
 
 def compress(numbers):

@@ -43,6 +43,17 @@ all_top_tests="tb-top-loop tb-top-fas_emul tb-top-slip tb-top-burst tb-top-bank 
   tb-top-txlate tb-top-ctrledge tb-top-linestop-3000 tb-top-linestop-17000 tb-top-linestop-40000
   tb-top-linestop-limits"
 
+# Line interface bench: the fewest of its tests that reach the line
+# interface cover points and the coverage goal. LIF_COVERAGE=0 leaves the
+# line interface out, and then its report section fails.
+lif_tests="lif-li4-scrchange lif-dup lif-skew-over lif-dsk-ovf lif-li2-slip-0 lif-li2-slip-1
+  lif-li2-slip-2 lif-li2-slip-3 lif-rst-lane-0 lif-rst-lane-1 lif-rst-lane-2 lif-rst-lane-3 lif-rst-core
+  lif-rst-tx lif-li1-underflow lif-overflow lif-tx-lock lif-skew-late-2 lif-li5-stop"
+if [[ "${LIF_COVERAGE:-1}" == "0" ]]; then
+  lif_tests=""
+fi
+read -r -a lif <<< "$(tr '\n' ' ' <<< "${lif_tests}")"
+
 # COVERAGE_TESTS=all runs every top-level test of make test
 if [[ $# -gt 0 ]]; then
   tests=("$@")
@@ -87,6 +98,7 @@ export PATH="${tree}/dv/coverage:${PATH}"
 export ITR_JOBS=${build_jobs} DAT_JOBS=${build_jobs} ALN_JOBS=${build_jobs}
 export ILVSYN_JOBS=${build_jobs} XCHK_JOBS=${build_jobs} TB_JOBS=${build_jobs}
 export ENC_BUILD_JOBS=${build_jobs} ENC_SIM_JOBS=${build_jobs}
+export LIF_BUILD_JOBS=${build_jobs}
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -153,6 +165,36 @@ done
 wait
 
 # -----------------------------------------------------------------------------
+# Line interface bench
+# -----------------------------------------------------------------------------
+
+# One instrumented build, then its tests. The CPU time of each run is kept,
+# because it is what the line interface adds to the target.
+lif_status="${work}/lif_tests.tsv"
+: > "${lif_status}"
+run_lif() {
+  local test=$1
+  local rc=0
+  local begin
+  begin=$(date +%s)
+  mkdir -p "${data}/lif/${test}"
+  SX_COV_DIR="${data}/lif/${test}" /usr/bin/time -f '%U %S' -o "${work}/logs/${test}.cpu" \
+    make -C "${tree}" --no-print-directory "${test}" > "${work}/logs/${test}.log" 2>&1 || rc=$?
+  printf '%s\t%s\t%s\t%s\n' "${test}" "${rc}" "$(($(date +%s) - begin))" \
+    "$(awk '{ printf "%.1f", $1 + $2 }' "${work}/logs/${test}.cpu" 2> /dev/null)" >> "${lif_status}"
+  echo "${test}: exit ${rc}"
+}
+
+if [[ ${#lif[@]} -gt 0 ]]; then
+  run_lif lif-tb-build
+  for test in "${lif[@]}"; do
+    throttle
+    run_lif "${test}" &
+  done
+  wait
+fi
+
+# -----------------------------------------------------------------------------
 # Merge and report
 # -----------------------------------------------------------------------------
 
@@ -173,8 +215,29 @@ verilator_coverage --write "${work}/merged.dat" "${passing[@]}" > "${work}/logs/
 verilator_coverage --write "${work}/merged_all.dat" "${everything[@]}" >> "${work}/logs/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge, see ${work}/logs/merge.log"
 
+lif_files=()
+lif_passing=0
+while IFS=$'\t' read -r test rc seconds cpu; do
+  files=("${data}/lif/${test}"/*.dat)
+  if [[ ${rc} -eq 0 && ${#files[@]} -gt 0 ]]; then
+    lif_files+=("${files[@]}")
+    lif_passing=$((lif_passing + 1))
+  fi
+done < "${lif_status}"
+lif_args=()
+if [[ ${#lif_files[@]} -gt 0 ]]; then
+  verilator_coverage --write "${work}/lif_merged.dat" "${lif_files[@]}" >> "${work}/logs/merge.log" 2>&1 ||
+    fail "verilator_coverage could not merge the line interface data, see ${work}/logs/merge.log"
+  lif_args=(--lif-merged "${work}/lif_merged.dat")
+fi
+
 elapsed=$(($(date +%s) - start))
 python3 "${root}/scripts/coverage_report.py" \
+  "${lif_args[@]}" \
+  --lif-tests "${lif_status}" \
+  --lif-runs "${lif_passing}" \
+  --lif-exclusions "${root}/dv/coverage/lif_exclusions.txt" \
+  --lif-checker "${root}/dv/checkers/lif/sx_lif_cov.sv" \
   --merged "${work}/merged.dat" \
   --merged-all "${work}/merged_all.dat" \
   --tests "${status}" \
