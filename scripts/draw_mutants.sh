@@ -31,6 +31,7 @@ case "${unit}" in
   enc) pattern='rtl/sx_enc*.v' ;;
   aln) pattern='rtl/sx_aln_*.v' ;;
   csr) pattern='rtl/sx_csr*.v' ;;
+  lif) pattern='rtl/sx_lif_*.v' ;;
   *)
     echo "draw_mutants: unknown unit ${unit}" >&2
     exit 2
