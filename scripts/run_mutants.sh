@@ -5,13 +5,26 @@
 # usage: scripts/run_mutants.sh [--record] [--relocate [--since REV]] [ID|UNIT...]
 set -euo pipefail
 
+# Without MUTANTS_TABLE the decoder table and the line interface table are
+# run one after the other, each with its own summary, and the run fails when
+# either does.
+if [[ -z "${MUTANTS_TABLE:-}" ]]; then
+  here="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
+  status=0
+  for name in mutants lif_mutants; do
+    echo "run_mutants: dv/mutants/${name}.tsv"
+    MUTANTS_TABLE="${here}/dv/mutants/${name}.tsv" bash "${BASH_SOURCE[0]}" "$@" || status=1
+  done
+  exit ${status}
+fi
+
 # Wall-clock limits in seconds, raised only on a loaded machine
 build_timeout=${MUTANTS_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANTS_RUN_TIMEOUT:-900}
 proof_timeout=${MUTANTS_PROOF_TIMEOUT:-600}
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
-table="${MUTANTS_TABLE:-${root}/dv/mutants/mutants.tsv}"
+table="${MUTANTS_TABLE}"
 work="${root}/build/mutants"
 cores=${SX_JOBS:-$(nproc)}
 jobs_max=${MUTANTS_JOBS:-$(((cores + 1) / 2))}
@@ -32,7 +45,7 @@ while [[ $# -gt 0 ]]; do
       echo "usage: $0 [--record] [--relocate [--since REV]] [ID|UNIT...]"
       exit 0
       ;;
-    m[0-9]*) selected+=("$1") ;;
+    m[0-9]* | l[0-9]*) selected+=("$1") ;;
     *) selected+=("sx_${1#sx_}") ;;
   esac
   shift
@@ -279,7 +292,15 @@ run_case() {
   local rc
 
   mkdir -p "${dir}"
-  rm -f "${result}" "${dir}"/*.log
+  rm -f "${result}" "${dir}"/*.log "${dir}"/*.cpu
+
+  # A line interface copy builds its bench at -O0, which halves the compile
+  # and costs a few seconds in the short tests. The reference runs keep the
+  # flags of the working tree, so that its bench is not rebuilt.
+  local lif_flags=()
+  if [[ "${test}" == lif-* && -n "${file}" ]]; then
+    lif_flags=(LIF_EXTRA_VFLAGS="-CFLAGS -O0")
+  fi
   if [[ -n "${file}" ]]; then
     copy_tree "${tree}"
   else
@@ -325,7 +346,8 @@ run_case() {
     return
   fi
   rc=0
-  timeout "${build_timeout}" make -C "${tree}" "${build_target}" > "${dir}/build.log" 2>&1 || rc=$?
+  /usr/bin/time -f '%U %S' -o "${dir}/build.cpu" timeout "${build_timeout}" \
+    make -C "${tree}" "${lif_flags[@]}" "${build_target}" > "${dir}/build.log" 2>&1 || rc=$?
   if [[ ${rc} -eq 124 ]]; then
     printf 'error\tbuild time-out after %s s\n' "${build_timeout}" > "${result}"
     return
@@ -336,11 +358,17 @@ run_case() {
 
   # Run
   rc=0
-  timeout "${run_timeout}" make -C "${tree}" "${test}" > "${dir}/test.log" 2>&1 || rc=$?
+  /usr/bin/time -f '%U %S' -o "${dir}/test.cpu" timeout "${run_timeout}" \
+    make -C "${tree}" "${lif_flags[@]}" "${test}" > "${dir}/test.log" 2>&1 || rc=$?
 
   local summary
   local evidence
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "${dir}/test.log" | tail -n 1 || true)
+  # A line interface test reports its counts after its name and time
+  if [[ "${test}" == lif-* ]]; then
+    summary=$(grep -E "^${test}: passed \([0-9]+ s\) [0-9]+ passed, 0 failed$" "${dir}/test.log" |
+      grep -oE '[0-9]+ passed, [0-9]+ failed$' | tail -n 1 || true)
+  fi
   evidence=$(grep -m 1 -E '^[0-9]+ passed, [1-9][0-9]* failed$|^FAIL |[Aa]ssertion failed|watchdog|%(Error|Fatal): [^ ]+\.sv:[0-9]+' \
     "${dir}/test.log" || true)
 
@@ -455,7 +483,12 @@ wait
 
 passed=0
 failed=0
+cpu_build_total=0
+cpu_run_total=0
 results="${work}/results.tsv"
+if [[ "$(basename "${table}")" != "mutants.tsv" ]]; then
+  results="${work}/$(basename "${table}" .tsv)_results.tsv"
+fi
 printf 'id\tunit\ttest\toutcome\tdetail\n' > "${results}"
 
 declare -A reference_ok
@@ -483,8 +516,13 @@ while IFS=$'\t' read -r id unit file line kind old new test status; do
     detail="${test} fails without a mutant"
   fi
   applied=$(grep -o 'line [0-9]*' "${work}/${id}/apply.log" 2> /dev/null | head -n 1 || true)
+  build_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${work}/${id}/build.cpu" 2> /dev/null || true)
+  run_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${work}/${id}/test.cpu" 2> /dev/null || true)
+  cpu_build_total=$((cpu_build_total + ${build_cpu:-0}))
+  cpu_run_total=$((cpu_run_total + ${run_cpu:-0}))
 
-  echo "${id} ${unit} ${file}:${applied#line } ${test} ${outcome} (${detail})"
+  echo "${id} ${unit} ${file}:${applied#line } ${test} ${outcome} (${detail})" \
+    "CPU build ${build_cpu:--} s, run ${run_cpu:--} s"
   printf '%s\t%s\t%s\t%s\t%s\n' "${id}" "${unit}" "${test}" "${outcome}" "${detail}" >> "${results}"
 
   case "${outcome}" in
@@ -520,5 +558,6 @@ with open(table, "w") as handle:
 PYTHON
 fi
 
+echo "CPU time of the rows: build ${cpu_build_total} s, run ${cpu_run_total} s"
 echo "${passed} passed, ${failed} failed"
 [[ ${failed} -eq 0 ]]
