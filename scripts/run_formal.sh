@@ -50,6 +50,8 @@ lif=(
   "sx_lif_dsk_frame prove"
   "sx_lif_rxm prove"
   "sx_lif_rxm cover"
+  "sx_lif_lane prove"
+  "sx_lif_lane cover"
 )
 
 case "${1:-}" in
