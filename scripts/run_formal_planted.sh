@@ -33,7 +33,7 @@ faults=(
   "rxm_rate_early#sx_lif_rxm#rtl/sx_lif_rxm.v#? rxm_xor_valid_q : rxm_tick_q;#? rxm_xor_valid_q : rxm_acc_sum[RATE_W];"
   "lane_found_late#sx_lif_lane#rtl/sx_lif_lane.v#assign lane_found_s3 = lane_at_zero_s3 && lane_good_s3;#assign lane_found_s3 = lane_at_one_s3 && lane_good_s3;"
   "lane_mfas_off#sx_lif_lane#rtl/sx_lif_lane.v#(lane_take_mfas_s3 ^ lane_mfas_mask) + MFAS_STEP;#(lane_take_mfas_s3 ^ lane_mfas_mask) + MFAS_STEP + 1'b1;"
-  "lane_idle_early#sx_lif_lane#rtl/sx_lif_lane.v#(lane_idle_q == ACT_LIMIT - 1'b1);#(lane_idle_q == 7'd2);"
+  "lane_idle_early#sx_lif_lane#rtl/sx_lif_lane.v#(lane_idle_q == ACT_LIMIT - 1'b1);#(lane_idle_q == 7'd1);"
 )
 
 selected=("$@")
