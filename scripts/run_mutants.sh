@@ -294,16 +294,12 @@ run_case() {
   mkdir -p "${dir}"
   rm -f "${result}" "${dir}"/*.log "${dir}"/*.cpu
 
-  # A line interface copy builds its bench at -O0 through ccache. Every copy
-  # differs from the others in one line, so most of its C++ is found in the
-  # cache of the earlier rows. The reference runs keep the flags of the
-  # working tree, so that its bench is not rebuilt.
+  # A line interface copy builds its bench at -O0, which halves the compile
+  # and costs a few seconds in the short tests. The reference runs keep the
+  # flags of the working tree, so that its bench is not rebuilt.
   local lif_flags=()
-  local lif_env=()
   if [[ "${test}" == lif-* && -n "${file}" ]]; then
     lif_flags=(LIF_EXTRA_VFLAGS="-CFLAGS -O0")
-    lif_env=(OBJCACHE=ccache CCACHE_DIR="${work}/ccache" CCACHE_BASEDIR="${root}"
-      CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
   fi
   if [[ -n "${file}" ]]; then
     copy_tree "${tree}"
@@ -350,7 +346,7 @@ run_case() {
     return
   fi
   rc=0
-  /usr/bin/time -f '%U %S' -o "${dir}/build.cpu" env "${lif_env[@]}" timeout "${build_timeout}" \
+  /usr/bin/time -f '%U %S' -o "${dir}/build.cpu" timeout "${build_timeout}" \
     make -C "${tree}" "${lif_flags[@]}" "${build_target}" > "${dir}/build.log" 2>&1 || rc=$?
   if [[ ${rc} -eq 124 ]]; then
     printf 'error\tbuild time-out after %s s\n' "${build_timeout}" > "${result}"
