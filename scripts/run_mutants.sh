@@ -516,8 +516,9 @@ while IFS=$'\t' read -r id unit file line kind old new test status; do
     detail="${test} fails without a mutant"
   fi
   applied=$(grep -o 'line [0-9]*' "${work}/${id}/apply.log" 2> /dev/null | head -n 1 || true)
-  build_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${work}/${id}/build.cpu" 2> /dev/null || true)
-  run_cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${work}/${id}/test.cpu" 2> /dev/null || true)
+  # time writes a status line first when the command fails
+  build_cpu=$(awk 'END { printf "%d", $1 + $2 }' "${work}/${id}/build.cpu" 2> /dev/null || true)
+  run_cpu=$(awk 'END { printf "%d", $1 + $2 }' "${work}/${id}/test.cpu" 2> /dev/null || true)
   cpu_build_total=$((cpu_build_total + ${build_cpu:-0}))
   cpu_run_total=$((cpu_run_total + ${run_cpu:-0}))
 
