@@ -63,8 +63,18 @@ those of the coverage runs and of the mutant rows, joins the jobserver of
 that make, so the compile jobs of all builds share the same slots. SX_JOBS
 also sets the number of C++ groups of each bench. The proofs run a quarter
 of SX_JOBS at a time, and coverage and the mutant runner each run half as
-many tests or rows in parallel. The mutant runner starts once the unit
-tests whose builds it reuses have passed.
+many tests or rows in parallel.
+
+Make starts the recipe of a target whose prerequisites have just finished
+only on its next pass over the goals, after it has started every other
+step. With 2 jobs the first pass of the earlier ``ci`` rule lasted 26
+minutes, and ``test-bdc``, the runs of ``test-dat``, ``test-aln`` and
+``test-csr`` and the mutant runner waited for it. ``ci`` therefore lists
+the mutant runner first, as ``ci-mutants``. This target runs a sub-make of
+its own for the unit tests whose builds the runner reuses, for
+``test-enc-late``, which shares the encoder build, and for the runner,
+which starts as soon as those tests have passed. ``ci-tests`` holds the
+other tests of ``make test``, so every test still runs exactly once.
 
 A further top joins CI from its own makefile fragment, included by the
 Makefile, with one line per list: ``CI_LINT``, ``CI_ELAB`` and
@@ -105,11 +115,60 @@ The builds of ``make test`` that carry more than one test are listed below.
        ``test-enc-late``
      - -O1, run-once code -O0
 
-The top-level benches were compiled at -O2 before. The loop test took
-13.7 s of CPU time on the -O1 build against 15.0 s on the -O2 build, so
-the lower level costs the long tests nothing. Coverage builds its own
-instrumented copy of every bench at -O0. The runs of the mutant runner
-without a mutant use the builds of ``make test`` in the working tree.
+The top-level benches were compiled at -O2 before. The loop test took 13.7
+s of CPU time on the -O1 build against 15.0 s on the -O2 build, so the
+lower level costs the long tests nothing. The two line interface benches
+were compiled at -O2 throughout and now use the levels of the top-level
+benches. The loop bench of ``test-lif`` took 1,251 s of CPU time to build
+at -O2 and 567 s at the lower levels, both without the compiler cache, and
+``lif-li3`` ran for 52.5 s and 44.9 s on them. ``lif-loop`` and ``lif-li1``
+ran for 42.5 s and 47.1 s at the lower levels. On this tree ``lif-li3``
+fails at both levels, on a_rd_level_bound and a_rd_empty_after_reset of
+sx_lif_afifo_chk, although it passed in the 2-core run of section 2.3 on
+the tree before the latest line interface changes. Coverage builds its own
+instrumented copy of every bench, at -O1 since the measurement of section
+2.3. The runs of the mutant runner without a mutant use the builds of
+``make test`` in the working tree.
+
+The small unit benches keep their levels, because their C++ compile is
+mostly the Verilator headers and run-time library. The aligner bench took
+56.4 s of CPU time to build at -O0 against 52.7 s at the default -Os
+(``make build-aln``), and its run took 14.1 s against 3.3 s (``test-aln``).
+
+All Verilator C++ is compiled through ccache. ``.ci/run`` installs it with
+apt-get and fails without it, and the Makefile sets OBJCACHE to ccache
+whenever ccache is on PATH. The cache is placed in ``build/ccache`` of the
+clone (CCACHE_DIR), starts empty in every clone, and is inherited by the
+tree copies of coverage and of the mutant rows. CCACHE_BASEDIR is the clone,
+so the include paths of a copy hash the same as those of the working tree.
+A hit returns the object file that the same compiler made from the same
+preprocessed source and flags, so a miss costs time and never changes a
+result. The figures below were measured on the sx_bdc and aligner benches
+in tree copies with one shared cache.
+
+.. list-table:: CPU time of a bench build with the compiler cache (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Empty cache
+     - Copy of the same tree
+     - Copy with one mutant
+   * - ``make build-bdc``
+     - 34.1
+     - 3.8
+     - 11.6 (m01)
+   * - ``make build-aln``
+     - 52.7
+     - 4.9
+     - not measured
+
+Verilator writes the path of each source file into the C++ of every
+assertion, so a copy hits only where the paths are the same. The sx_dat
+benches are therefore built from relative paths. The benches of
+``test-ilvsyn``, ``test-itr``, ``test-enc`` and ``test-bdc-smoke`` are
+built by their own scripts from absolute paths, and in a mutant copy the
+files that hold their assertions are compiled again.
 
 2.2 Mutant tests
 ----------------
@@ -172,9 +231,113 @@ below.
 
 ``make ci`` is meant to finish within 25 minutes on an idle machine with 8
 cores and within 100 minutes on 2 cores, under the CI limit of 120
-minutes. From a clean clone with an empty HOME, ``.ci/run`` on this tree
-took 1,590 s (26 minutes 30 seconds) on 8 cores of an otherwise idle
-machine, every step passing. The time on 2 cores has not been measured.
+minutes. From a clean clone with an empty HOME, ``.ci/run`` took 1,590 s
+(26 minutes 30 seconds) on 8 cores of an otherwise idle machine, every
+step passing, on the tree before the compiler cache, the order of section
+2 and the C++ levels of section 2.1. That time has not been measured again.
+
+The same ``.ci/run`` on that tree was run on 2 cores (``taskset -c 0,1``)
+of the shared machine. Its make started the coverage runs, the last step
+of its first pass, at 1,558 s, started the build of ``test-bdc`` at
+2,065 s and the mutant runner at 4,411 s. At 7,245 s it was still running
+the top-level coverage tests, 6 of 17 done, so the tree before these
+changes exceeds the CI limit of 120 minutes on 2 cores. In that run each
+top-level coverage test took 199 to 388 s, and each row of the mutant
+runner 32 to 214 s, one at a time.
+
+``.ci/run`` on this tree was run with 2 jobs (OMP_NUM_THREADS=2, so that
+nproc gives 2) on cores 2 to 7 of the shared machine, at a load average of
+17 to 33. The mutant runner started after about 1,650 s. The run was
+stopped at 4,476 s, before the end, with 19 of the 28 live mutant rows
+killed or proved equivalent and the two top-level builds and 3 unit tests
+of coverage done, so no whole-run figure exists for the tree after these
+changes. The CPU times of the steps it finished are listed below against a
+run of the tree before the changes (``SX_JOBS=2 make -j2 ci`` on cores 2 to
+7 at a load average of 12 to 23, stopped after the unit tests). The jobs
+whose work did not change (``lint-sx_top``, ``elab-sx_top`` and
+``test-ilvsyn``) took 1.34 to 1.40 times as much CPU time in the second
+run, because of the higher load.
+
+.. list-table:: CPU time of the steps of make ci with 2 jobs (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Before
+     - After
+     - After / 1.38
+   * - ``lint``
+     - 31.2
+     - 44.0
+     - 31.9
+   * - ``elab``
+     - 70.3
+     - 95.2
+     - 69.0
+   * - ``test-ilvsyn``
+     - 136.6
+     - 189.1
+     - 137.0
+   * - ``test-itr``
+     - 334.9
+     - 386.9
+     - 280.4
+   * - ``test-dat``, builds and lint
+     - 234.1
+     - 218.7
+     - 158.5
+   * - ``test-enc``
+     - 135.5
+     - 104.9
+     - 76.0
+   * - ``build-aln``
+     - 67.2
+     - 43.7
+     - 31.7
+   * - ``build-csr``
+     - 84.7
+     - 63.3
+     - 45.9
+
+The mutant rows ran one at a time in both 2-core runs. Their wall-clock
+times are listed below. The eqy proof of m14 compiles nothing and took
+2.5 times as long in the second run, which gives the load difference.
+m11 ran beside the runs without a mutant and is left out.
+
+.. list-table:: Wall-clock time of the mutant rows on 2 cores (s)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Before, ``.ci/run`` on cores 0 and 1
+     - After, 2 jobs on cores 2 to 7
+   * - m14 (eqy)
+     - 120
+     - 303
+   * - m01 to m04 (``test-bdc``)
+     - 32 to 38
+     - 23 to 28
+   * - m05, m06, m07, m10 (``test-ilvsyn-syn``)
+     - 98 to 105
+     - 83 to 92
+   * - m15, m33, m34 (``test-itr-pair44``)
+     - 135 to 186
+     - 69 to 147
+   * - m17, m18, m35, m36 (``test-dat-unit``)
+     - 168 to 214
+     - 190 to 367
+   * - m20, m21 (``test-enc``)
+     - 114 to 124
+     - 156 to 181
+
+The largest cost left is the top-level coverage tests. The loop test took
+195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
+against 13.7 s on the -O1 build of ``make test``. The aligner bench built
+for coverage took 61.2 s to compile and 19.8 s to run at -O0, and 87.7 s
+and 3.0 s at -O1, and both runs wrote the same coverage data. The coverage
+benches are therefore built at -O1 (SX_COV_OPT in the Makefile). Its
+effect on a whole run has not been measured.
+
 The runs below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
 completed every step. The previous flow, with four compile jobs per build, eight
