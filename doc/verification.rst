@@ -638,10 +638,8 @@ Input BER   Superframes  Channel bit errors  Residual bit errors  Failed
 6 Synthesis
 ===========
 
-The figures of this section and of section 7 are those of release 1.0.
-The registered APB decode of sx_csr and the sx_dat changes since then
-were synthesized and linked again, with no negative setup slack as mapped
-(+207 ps) or after repair_design (+576 ps), as section 6 of the physical
+The figures of this section are those of release 1.0. The units changed
+since then were synthesized and linked again, as section 6 of the physical
 design document lists.
 
 Synthesis was run unit by unit on the RTL of release 1.0 with the scripts
@@ -685,62 +683,10 @@ mapped earlier (the write pointer of every cross-bank FIFO of sx_itr at
 decoded one cycle ahead, as the microarchitecture document describes in
 its sections 3, 7 and 8. sx_itr paid 51,412 cells for its copies.
 
-7 Whole-design timing
-=====================
+7 Whole-design timing and layout
+================================
 
-The whole design is timed by ``syn/sta_top.sh`` in ``make synth``. It
-builds a structural sx_top with the units as black boxes, links the unit
-netlists under it and runs one OpenSTA pass at the slow corner on data
-pins, with the port budgets of ``syn/pnr/sx.sdc`` at the chip pins. The
-worst slack per unit instance, taken at the unit's endpoints, is listed
-below. The run took 2 minutes 38 seconds and 4.0 GB.
-
-===================================  =======  ===========  ==================================
-Instance                             Cells    Worst slack  Start point of that path
-                                              as mapped
-                                              (ps)
-===================================  =======  ===========  ==================================
-u_csr                                3,293    −815         input penable
-u_aln_rx                             10,671   −437         a register of u_csr
-u_rxc.u_dat                          433,453  +190         inside u_rxc.u_dat
-u_rxc.u_syn                          48,143   +207         u_rxc.u_itr (crosses the boundary)
-u_rxc.u_itr                          363,912  +435         u_aln_rx (crosses the boundary)
-u_rxc.u_ilv                          32,719   +474         u_aln_rx (crosses the boundary)
-u_enc                                88,372   +748         inside u_enc
-u_aln_tx                             453      +1,219       input sys_tx_valid
-top glue (reset synchronizer, ties)  15
-total                                981,031  −815
-===================================  =======  ===========  ==================================
-
-8 Layout
-========
-
-Units were laid out with ``make pnr`` (OpenROAD-flow-scripts, WC and BC
-corners, 1,875 ps). Units above about 40,000 cells were laid out as their
-leaves. The units and leaves that passed are listed below, with the worst
-slack after extraction, all measured by ``make pnr``. sx_aln_rx,
-sx_dat_bank and sx_itr_xq were laid out on RTL before their last timing
-changes (copied or predecoded registers) and were not repeated. The units
-and leaves not laid out are listed with the reason in the physical design
-document, section 5.
-
-=======================  ===================  ===============  ===============  ================  ===
-Unit or leaf             Cells                WC setup / hold  BC setup / hold  Nets routed       DRC
-                                              (ps)             (ps)
-=======================  ===================  ===============  ===============  ================  ===
-sx_aln_tx                1,149                +1,085 / +20.5   +1,325 / +26.0   1,260 of 1,260    0
-sx_csr                   4,094                +473 / +16.8     +822 / +21.4     3,925 of 3,925    0
-sx_aln_rx (older RTL)    13,323 and 4 macros  +341 / +35.1     +1,095 / +1.4    12,715 of 12,715  0
-sx_dat_ptr               245                  +809 / +63.1     +983 / +41.2     196 of 196        0
-sx_dat_dly               1,868 and 3 macros   +1,252 / +20.1   +1,448 / +19.6   1,513 of 1,513    0
-sx_dat_bank (older RTL)  3,990 and 1 macro    +589 / +58.5     +1,086 / +15.0   3,983 of 3,983    0
-sx_dat_fq                8,749                +490 / +44.4     +1,048 / +34.1   8,598 of 8,598    0
-sx_itr_map               1,023                +966 / +35.0     +1,294 / +34.8   939 of 939        0
-sx_itr_sched             1,041                +939 / +32.2     +1,248 / +30.7   923 of 923        0
-sx_itr_scan              1,966                +1,033 / +69.9   +1,294 / +46.5   2,813 of 2,813    0
-sx_itr_adm               11,699               +613 / +2.5      +1,092 / +12.3   12,030 of 12,030  0
-sx_itr_xq (older RTL)    8,104                +547 / +87.1     +1,053 / +39.1   8,182 of 8,182    0
-sx_syn_lane              1,867 and 2 macros   +1,056 / +19.7   +1,220 / +3.9    1,768 of 1,768    0
-sx_ilv_wr                7,067                +619 / +16.7     +1,058 / +23.6   6,956 of 6,956    0
-sx_enc_mux               2,702                +836 / +49.9     +993 / +30.7     3,043 of 3,043    0
-=======================  ===================  ===============  ===============  ================  ===
+The linked whole-design timing of release 1.0 and of this tree, the layout
+of every unit and leaf, and the line interface synthesis, constraints,
+layout and netlist checks are given once, in the physical design document
+(sections 4 to 7), each figure with the make target that measured it.
