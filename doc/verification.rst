@@ -690,3 +690,87 @@ The linked whole-design timing of release 1.0 and of this tree, the layout
 of every unit and leaf, and the line interface synthesis, constraints,
 layout and netlist checks are given once, in the physical design document
 (sections 4 to 7), each figure with the make target that measured it.
+
+8 Open items
+============
+
+The items below are known gaps of verification, not passing checks. The
+README lists each in one line and points here.
+
+8.1 Proofs
+----------
+
+``make formal-long`` fails. The sx_itr_xq proof at the full entry width of
+41 bits passed its base case to depth 4, and its induction step reached
+the limit of 1,200 s in both of two attempts. The cover task of
+sx_lif_dsk_frame needs more than 128 steps and was stopped at step 21 of
+140.
+
+The three invariants of the iterated path are proved by composed contracts
+(formal proofs datasheet, section 3.11), with these parts left to
+simulation: the starting syndromes of the Horner accumulation and the rule
+that it never writes the set being iterated, the decoder contributions and
+the map (the decoders are free in every proof), the sx_syn lanes other
+than lane 21, the sx_dat lane stage for all 32 queues and 96 macros and its
+base pair, the read-out after the last half-iteration, the delay line at
+DELAY 4,793 (proved at reduced sizes), the reset synchronizer and a second
+reset. Each planted fault of the iterated path leaves its prove task
+UNKNOWN and fails its bmc task with a trace, which adds assumptions to
+reach the fault quickly. The bound-checker twins of the sequencer and FIFO
+contracts have not been shown to fire on a fault, are not bound in the
+sx_itr unit bench, and the sequencer twins read internal state by name.
+
+The line interface proofs replace the marker search by a stand-in that
+reports what the real search reports on a clean lane, assume descrambling
+on and no FIFO overflow in the lane lock proof, do not constrain the
+64-cycle watchdog limit, and assume frame starts at least 128 words apart
+in the deskew frame proof, where the real spacing is 510.
+
+8.2 Checkers and coverage
+-------------------------
+
+The syndrome-invariant checker, and the syndrome read twin when it seeds
+its shadow, read the syndrome RAM by hierarchical name, so they rely on
+sx_ram_2p placing a 32 by 32 array in one fakeregfile_32x46 and on the
+memory name inside its simulation model. They do not check the starting
+syndromes, which ``test-ilvsyn`` and the data scoreboards check.
+
+Coverage counts line points in procedural code only, because Verilator
+places none on continuous assignments, and it runs a subset of the
+top-level tests (RTL coverage datasheet, section 2). In the line interface
+the receive FIFO overflow branch is not reached, so RXQ_OVF has no test.
+
+8.3 Tests
+---------
+
+The parameter corners run 6 superframes each at BER 1e-3, outside CI.
+Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only.
+``test-code`` runs the galois BCH decoder on 10 patterns per set. Every
+other pattern is checked against directly built error patterns and a
+separate Python version of the decoding rule. The model's counters are
+compared with the design's at the end of each test only, because the
+model adds them when a superframe is decided.
+
+Each line interface test runs one seed. The counter update edge of the
+line interface registers and the exact overflow count are not checked. A
+reset input that starts low gives no falling edge in simulation, so a flop
+shows its random initial value until the first clk edge, and the reset
+checks of both tops start at the second edge. With other seeds than the
+named ones, a_ready_low_in_reset of the line interface was seen to fail
+on that first edge (seeds 1, 2, 4 and 5). The clock-edge checker
+sx_lif_edge_chk cannot flag a change that falls exactly on a clk edge.
+
+An exact FAS emulated in the payload of a lane during its search can delay
+alignment by one marker period (12.01 frames measured by ``lif-fas-emul``,
+against 12 for clean lanes), because a lane confirms one candidate at a
+time. A FAS one word after a bad marker of a locked lane is taken as a
+slip and costs two marker periods (13.02 frames), for which the
+specification gives no bound.
+
+8.4 Run time
+------------
+
+Each proof task has a wall-clock limit of 1,200 s, each mutant build one
+of 2,400 s and each mutant run one of 900 s, because every step of ``make
+ci`` shares the machine. A limit reached is still a failure, so ``make
+ci`` can fail for load alone.
