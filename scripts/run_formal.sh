@@ -39,17 +39,26 @@ long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
   "sx_itr_xq width41"
+  "sx_lif_dsk_frame cover"
 )
 
-# Line interface FIFO and deskew
+# Line interface FIFO, deskew, fill and lane lock
 lif=(
   "sx_lif_afifo prove"
   "sx_lif_afifo depth8"
   "sx_lif_afifo depth16"
   "sx_lif_afifo slices"
+  "sx_lif_afifo tx"
+  "sx_lif_afifo tx16"
   "sx_lif_afifo cover"
+  "sx_lif_afifo cover_tx"
   "sx_lif_dsk prove"
   "sx_lif_dsk cover"
+  "sx_lif_dsk_frame prove"
+  "sx_lif_rxm prove"
+  "sx_lif_rxm cover"
+  "sx_lif_lane prove"
+  "sx_lif_lane cover"
 )
 
 case "${1:-}" in

@@ -34,6 +34,8 @@ LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial u
                   $(LIF_INC) -I$(LIF_DIR)/tb \
                   -CFLAGS "-I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)" \
                   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Extra build flags, for example a lower C++ optimization for mutant copies
+LIF_VFLAGS     += $(LIF_EXTRA_VFLAGS)
 LIF_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+10000000
 
 LIF_TB         := $(LIF_BUILD)/tb/Vsx_lif_tb
@@ -100,6 +102,7 @@ LIF_T_SLIPBITS := $(addprefix lif-slip-bits-,$(LIF_LANES))
 LIF_T_RSTPHASE := $(addprefix lif-rst-lane-phase-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
+LIF_T_ONE      += lif-dsk-ovf
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
 LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_RSTPHASE) lif-rst-tx-phase $(LIF_T_FSLIP) $(LIF_T_NEAR) \
                   $(LIF_T_SLIPBITS) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) $(LIF_T_PERM)
@@ -192,6 +195,9 @@ lif-tx-lock:
 lif-fas-emul:
 	$(call lif_run,$@,$(LIF_TB),+TEST=fasemul)
 
+lif-dsk-ovf:
+	$(call lif_run,$@,$(LIF_TB),+TEST=dskovf +LANE=1)
+
 lif-self-loop:
 	$(call lif_run,$@,$(LIF_TB),+TEST=loop)
 
@@ -214,3 +220,12 @@ lif-tests:
 test-lif: lif-build
 	@mkdir -p $(LIF_BUILD)
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory lif-tests
+
+# -----------------------------------------------------------------------------
+# Bench build alone, for the coverage and mutant runs
+# -----------------------------------------------------------------------------
+# build-lif-<test> brings up the bench that lif-<test> runs on.
+lif-tb-build: $(LIF_TB)
+
+build-lif-%: $(LIF_TB)
+	@true
