@@ -35,6 +35,20 @@ ENC_SIM_JOBS   ?= $(SX_JOBS)
 export SX_JOBS TB_JOBS ITR_JOBS DAT_JOBS XCHK_JOBS ALN_JOBS ILVSYN_JOBS ENC_BUILD_JOBS ENC_SIM_JOBS
 
 # -----------------------------------------------------------------------------
+# Compiler cache
+# -----------------------------------------------------------------------------
+# Verilator's makefiles put OBJCACHE in front of every C++ compile. The tree
+# copies of coverage and of the mutant rows inherit the cache of this tree
+# from the environment. Paths below CCACHE_BASEDIR are hashed relative to the
+# compile directory, so a copy hits on every file its change left alone.
+SX_CCACHE ?= $(shell command -v ccache)
+ifneq ($(SX_CCACHE),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
+# -----------------------------------------------------------------------------
 # CI target lists
 # -----------------------------------------------------------------------------
 # A further top joins CI from its own fragment, one line per list, for
@@ -44,8 +58,10 @@ CI_ELAB  := elab-sx_top
 CI_TESTS := test-tables test-code test-model test-bdc test-bdc-smoke test-ilvsyn test-itr \
             test-dat test-enc test-enc-late test-aln test-csr test-xprop test-xchk tb-test
 
-# Unit tests whose builds the mutant runner reuses for its reference runs
+# Unit tests whose builds the mutant runner reuses for its reference runs.
+# test-enc-late shares the build of test-enc, so it joins their group.
 MUTANT_BASE_TESTS := test-bdc test-ilvsyn test-itr test-dat test-enc test-aln test-csr
+MUTANT_BASE_GROUP := $(MUTANT_BASE_TESTS) test-enc-late
 
 # -----------------------------------------------------------------------------
 # Unit and top-level test fragments
@@ -54,7 +70,9 @@ include dv/model/model.mk
 include dv/units/bdc/bdc.mk
 include dv/units/bdc_smoke/bdc_smoke.mk
 include dv/units/itr/itr.mk
-DAT_ROOT := $(CURDIR)
+# Relative source paths keep the generated C++ of a tree copy equal to that
+# of this tree, so the compiler cache serves the copies of the mutant rows
+DAT_ROOT := .
 include dv/units/dat/dat.mk
 include dv/units/xchk/xchk.mk
 include dv/tb/tb.mk
@@ -70,10 +88,21 @@ CI_TESTS += test-lif
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
         lint-sx_top elab-sx_top
 
-# Every step starts at once and shares the jobserver. The mutant runner
-# waits for the unit tests, because it reruns their builds in this tree.
-ci: lint elab test formal coverage mutants
+# Every step starts at once and shares the jobserver. Make starts the recipe
+# of a target whose prerequisites have finished only on its next pass over
+# the goals, after it has started every other step, and with few cores that
+# pass ends late. The mutant runner, the longest chain, must wait for the
+# unit tests whose builds it reruns, so it gets them from a sub-make of its
+# own and is listed first. Every test of make test runs once.
+ci: lint elab ci-mutants coverage formal ci-tests
 	@echo "ci: lint, elab, test, formal, coverage and mutants passed"
+
+.PHONY: ci-mutants ci-tests
+
+ci-mutants:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory mutants test-enc-late
+
+ci-tests: $(filter-out $(MUTANT_BASE_GROUP),$(CI_TESTS))
 
 lint: $(CI_LINT)
 
@@ -212,8 +241,13 @@ formal-long:
 formal-sx_%:
 	bash scripts/run_formal.sh --only sx_$*
 
+# Coverage benches at -O1. At -O0 the top-level loop test ran for 196 s of
+# CPU time, and the aligner test ran 6.7 times longer than at -O1 with the
+# same coverage data, which outweighs the longer compile.
+SX_COV_OPT ?= -O1
+
 coverage:
-	bash scripts/run_coverage.sh
+	SX_COV_OPT=$(SX_COV_OPT) bash scripts/run_coverage.sh
 
 mutants: | $(MUTANT_BASE_TESTS)
 	bash scripts/run_mutants.sh

@@ -63,8 +63,18 @@ those of the coverage runs and of the mutant rows, joins the jobserver of
 that make, so the compile jobs of all builds share the same slots. SX_JOBS
 also sets the number of C++ groups of each bench. The proofs run a quarter
 of SX_JOBS at a time, and coverage and the mutant runner each run half as
-many tests or rows in parallel. The mutant runner starts once the unit
-tests whose builds it reuses have passed.
+many tests or rows in parallel.
+
+Make starts the recipe of a target whose prerequisites have just finished
+only on its next pass over the goals, after it has started every other
+step. With 2 jobs the first pass of the earlier ``ci`` rule lasted 26
+minutes, and ``test-bdc``, the runs of ``test-dat``, ``test-aln`` and
+``test-csr`` and the mutant runner waited for it. ``ci`` therefore lists
+the mutant runner first, as ``ci-mutants``. This target runs a sub-make of
+its own for the unit tests whose builds the runner reuses, for
+``test-enc-late``, which shares the encoder build, and for the runner,
+which starts as soon as those tests have passed. ``ci-tests`` holds the
+other tests of ``make test``, so every test still runs exactly once.
 
 A further top joins CI from its own makefile fragment, included by the
 Makefile, with one line per list: ``CI_LINT``, ``CI_ELAB`` and
@@ -105,11 +115,59 @@ The builds of ``make test`` that carry more than one test are listed below.
        ``test-enc-late``
      - -O1, run-once code -O0
 
-The top-level benches were compiled at -O2 before. The loop test took
-13.7 s of CPU time on the -O1 build against 15.0 s on the -O2 build, so
-the lower level costs the long tests nothing. Coverage builds its own
-instrumented copy of every bench at -O0. The runs of the mutant runner
-without a mutant use the builds of ``make test`` in the working tree.
+The top-level benches were compiled at -O2 before. The loop test took 13.7
+s of CPU time on the -O1 build against 15.0 s on the -O2 build, so the
+lower level costs the long tests nothing. The two line interface benches
+were compiled at -O2 throughout and now use the levels of the top-level
+benches. The loop bench of ``test-lif`` took 1,251 s of CPU time to build
+at -O2 and 567 s at the lower levels, both without the compiler cache, and
+``lif-li3`` ran for 52.5 s and 44.9 s on them. ``lif-loop`` and ``lif-li1``
+ran for 42.5 s and 47.1 s at the lower levels. Before the latest change to
+sx_lif_afifo_chk, ``lif-li3`` failed at both levels on a_rd_level_bound and
+a_rd_empty_after_reset. On this tree it passes at the lower levels.
+Coverage builds its own instrumented copy of every bench, at -O1 since the
+measurement of section 2.3. The runs of the mutant runner without a mutant
+use the builds of ``make test`` in the working tree.
+
+The small unit benches keep their levels, because their C++ compile is
+mostly the Verilator headers and run-time library. The aligner bench took
+56.4 s of CPU time to build at -O0 against 52.7 s at the default -Os
+(``make build-aln``), and its run took 14.1 s against 3.3 s (``test-aln``).
+
+All Verilator C++ is compiled through ccache. ``.ci/run`` installs it with
+apt-get and fails without it, and the Makefile sets OBJCACHE to ccache
+whenever ccache is on PATH. The cache is placed in ``build/ccache`` of the
+clone (CCACHE_DIR), starts empty in every clone, and is inherited by the
+tree copies of coverage and of the mutant rows. CCACHE_BASEDIR is the clone,
+so the include paths of a copy hash the same as those of the working tree.
+A hit returns the object file that the same compiler made from the same
+preprocessed source and flags, so a miss costs time and never changes a
+result. The figures below were measured on the sx_bdc and aligner benches
+in tree copies with one shared cache.
+
+.. list-table:: CPU time of a bench build with the compiler cache (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - Empty cache
+     - Copy of the same tree
+     - Copy with one mutant
+   * - ``make build-bdc``
+     - 34.1
+     - 3.8
+     - 11.6 (m01)
+   * - ``make build-aln``
+     - 52.7
+     - 4.9
+     - not measured
+
+Verilator writes the path of each source file into the C++ of every
+assertion, so a copy hits only where the paths are the same. The sx_dat
+benches are therefore built from relative paths. The benches of
+``test-ilvsyn``, ``test-itr``, ``test-enc`` and ``test-bdc-smoke`` are
+built by their own scripts from absolute paths, and in a mutant copy the
+files that hold their assertions are compiled again.
 
 2.2 Mutant tests
 ----------------
@@ -172,9 +230,114 @@ below.
 
 ``make ci`` is meant to finish within 25 minutes on an idle machine with 8
 cores and within 100 minutes on 2 cores, under the CI limit of 120
-minutes. From a clean clone with an empty HOME, ``.ci/run`` on this tree
-took 1,590 s (26 minutes 30 seconds) on 8 cores of an otherwise idle
-machine, every step passing. The time on 2 cores has not been measured.
+minutes. From a clean clone with an empty HOME, ``.ci/run`` took 1,590 s
+(26 minutes 30 seconds) on 8 cores of an otherwise idle machine, every
+step passing, on the tree before the compiler cache, the order of section
+2 and the C++ levels of section 2.1. That time has not been measured again.
+
+The same ``.ci/run`` on that tree was run on 2 cores (``taskset -c 0,1``)
+of the shared machine. It passed every step in 9,180 s (2 hours 33 minutes)
+with 15,181 s of user and 556 s of system CPU time, and its largest process
+reached 3.6 GB, so the tree before these changes exceeds the CI limit of
+120 minutes on 2 cores. Its make started the coverage runs, the last step
+of its first pass, at 1,558 s, started the build of ``test-bdc`` at 2,065 s
+and the mutant runner at 4,411 s. The mutant runner ended at 7,661 s and
+the coverage runs at 9,167 s, one test or row at a time. Each top-level
+coverage test took 133 to 388 s and each mutant row 32 to 214 s.
+
+``.ci/run`` on this tree was run with 2 jobs (OMP_NUM_THREADS=2, so that
+nproc gives 2) on cores 2 to 7 of the shared machine, at a load average of
+17 to 33. The mutant runner started after about 1,650 s. The run was
+stopped at 4,476 s, before the end, with 19 of its 28 live mutant rows
+killed or proved equivalent and the two top-level builds and 3 unit tests
+of coverage done, so no whole-run figure exists for the tree after these
+changes. The CPU times of the steps it finished are listed below against a
+run of the tree before the changes (``SX_JOBS=2 make -j2 ci`` on cores 2 to
+7 at a load average of 12 to 23, stopped after the unit tests). The jobs
+whose work did not change (``lint-sx_top``, ``elab-sx_top`` and
+``test-ilvsyn``) took 1.34 to 1.40 times as much CPU time in the second
+run, because of the higher load.
+
+.. list-table:: CPU time of the steps of make ci with 2 jobs (s)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Before
+     - After
+     - After / 1.38
+   * - ``lint``
+     - 31.2
+     - 44.0
+     - 31.9
+   * - ``elab``
+     - 70.3
+     - 95.2
+     - 69.0
+   * - ``test-ilvsyn``
+     - 136.6
+     - 189.1
+     - 137.0
+   * - ``test-itr``
+     - 334.9
+     - 386.9
+     - 280.4
+   * - ``test-dat``, builds and lint
+     - 234.1
+     - 218.7
+     - 158.5
+   * - ``test-enc``
+     - 135.5
+     - 104.9
+     - 76.0
+   * - ``build-aln``
+     - 67.2
+     - 43.7
+     - 31.7
+   * - ``build-csr``
+     - 84.7
+     - 63.3
+     - 45.9
+
+The mutant rows ran one at a time in both 2-core runs. Their wall-clock
+times are listed below. The eqy proof of m14 compiles nothing and took
+2.5 times as long in the second run, which gives the load difference.
+m11 ran beside the runs without a mutant and is left out.
+
+.. list-table:: Wall-clock time of the mutant rows on 2 cores (s)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Before, ``.ci/run`` on cores 0 and 1
+     - After, 2 jobs on cores 2 to 7
+   * - m14 (eqy)
+     - 120
+     - 303
+   * - m01 to m04 (``test-bdc``)
+     - 32 to 38
+     - 23 to 28
+   * - m05, m06, m07, m10 (``test-ilvsyn-syn``)
+     - 98 to 105
+     - 83 to 92
+   * - m15, m33, m34 (``test-itr-pair44``)
+     - 135 to 186
+     - 69 to 147
+   * - m17, m18, m35, m36 (``test-dat-unit``)
+     - 168 to 214
+     - 190 to 367
+   * - m20, m21 (``test-enc``)
+     - 114 to 124
+     - 156 to 181
+
+The largest cost left is the top-level coverage tests. The loop test took
+195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
+against 13.7 s on the -O1 build of ``make test``. The aligner bench built
+for coverage took 61.2 s to compile and 19.8 s to run at -O0, and 87.7 s
+and 3.0 s at -O1, and both runs wrote the same coverage data. The coverage
+benches are therefore built at -O1 (SX_COV_OPT in the Makefile). Its
+effect on a whole run has not been measured.
+
 The runs below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
 completed every step. The previous flow, with four compile jobs per build, eight
@@ -371,12 +534,16 @@ The checks below are all in ``make test`` unless stated otherwise.
        the budget says
      - 35 passed
      - ``make params``
-   * - sx_itr_xq, sx_dat_fq with sx_dat_bank, sx_itr_adm, sx_syn bypass,
-       sx_dat_dly and the own task of sx_itr at 32 rows proved unbounded at
-       the sizes listed in the formal proofs datasheet, every cover reached
-     - 14 of 14 passed (the own task of sx_itr in 65 s); the cross task
-       of sx_itr is undecided and sits in ``make formal-long``, which
-       therefore fails (README known issue 6)
+   * - the three invariants of the iterated path by composed contracts
+       (sequencer, correction FIFO, own and cross tasks of sx_itr at 32
+       rows, valid and sof delay of sx_rxc and sx_aln_rx), and sx_itr_xq,
+       sx_dat_fq with sx_dat_bank, sx_itr_adm, the sx_syn bypass and
+       sx_dat_dly, unbounded at the sizes of the formal proofs datasheet,
+       every cover reached
+     - 21 of 21 passed in 497 s at a load average of 16 to 21; each
+       planted fault of the iterated path fails its bmc task with a trace.
+       ``make formal-long`` fails, because the sx_itr_xq proof at the full
+       entry width is undecided after two attempts of 1,200 s
      - ``formal``, ``formal-long``
    * - sx_lif_afifo with two unrelated clocks at four sizes and the deskew
        lockstep read of sx_lif_dsk, unbounded, covers reached
@@ -390,8 +557,8 @@ The checks below are all in ``make test`` unless stated otherwise.
      - ``coverage``
    * - mutants of every unit (deliberate test bugs,
        ``dv/mutants/mutants.tsv``)
-     - 30 live rows: 29 killed, m14 proved equivalent with eqy, none
-       waived, 6 dropped because their lines are gone
+     - 38 rows, 30 live: 29 killed, m14 proved equivalent with eqy, none
+       waived, 8 dropped because their lines are gone
      - ``mutants``
 
 4 Late superframes, line stops and control edges
@@ -471,10 +638,8 @@ Input BER   Superframes  Channel bit errors  Residual bit errors  Failed
 6 Synthesis
 ===========
 
-The figures of this section and of section 7 are those of release 1.0.
-The registered APB decode of sx_csr and the sx_dat changes since then
-were synthesized and linked again, with no negative setup slack as mapped
-(+207 ps) or after repair_design (+576 ps), as section 6 of the physical
+The figures of this section are those of release 1.0. The units changed
+since then were synthesized and linked again, as section 6 of the physical
 design document lists.
 
 Synthesis was run unit by unit on the RTL of release 1.0 with the scripts
@@ -518,62 +683,94 @@ mapped earlier (the write pointer of every cross-bank FIFO of sx_itr at
 decoded one cycle ahead, as the microarchitecture document describes in
 its sections 3, 7 and 8. sx_itr paid 51,412 cells for its copies.
 
-7 Whole-design timing
-=====================
+7 Whole-design timing and layout
+================================
 
-The whole design is timed by ``syn/sta_top.sh`` in ``make synth``. It
-builds a structural sx_top with the units as black boxes, links the unit
-netlists under it and runs one OpenSTA pass at the slow corner on data
-pins, with the port budgets of ``syn/pnr/sx.sdc`` at the chip pins. The
-worst slack per unit instance, taken at the unit's endpoints, is listed
-below. The run took 2 minutes 38 seconds and 4.0 GB.
+The linked whole-design timing of release 1.0 and of this tree, the layout
+of every unit and leaf, and the line interface synthesis, constraints,
+layout and netlist checks are given once, in the physical design document
+(sections 4 to 7), each figure with the make target that measured it.
 
-===================================  =======  ===========  ==================================
-Instance                             Cells    Worst slack  Start point of that path
-                                              as mapped
-                                              (ps)
-===================================  =======  ===========  ==================================
-u_csr                                3,293    −815         input penable
-u_aln_rx                             10,671   −437         a register of u_csr
-u_rxc.u_dat                          433,453  +190         inside u_rxc.u_dat
-u_rxc.u_syn                          48,143   +207         u_rxc.u_itr (crosses the boundary)
-u_rxc.u_itr                          363,912  +435         u_aln_rx (crosses the boundary)
-u_rxc.u_ilv                          32,719   +474         u_aln_rx (crosses the boundary)
-u_enc                                88,372   +748         inside u_enc
-u_aln_tx                             453      +1,219       input sys_tx_valid
-top glue (reset synchronizer, ties)  15
-total                                981,031  −815
-===================================  =======  ===========  ==================================
+8 Open items
+============
 
-8 Layout
-========
+The items below are known gaps of verification, not passing checks. The
+README lists each in one line and points here.
 
-Units were laid out with ``make pnr`` (OpenROAD-flow-scripts, WC and BC
-corners, 1,875 ps). Units above about 40,000 cells were laid out as their
-leaves. The units and leaves that passed are listed below, with the worst
-slack after extraction, all measured by ``make pnr``. sx_aln_rx,
-sx_dat_bank and sx_itr_xq were laid out on RTL before their last timing
-changes (copied or predecoded registers) and were not repeated. The units
-and leaves not laid out are listed with the reason in the physical design
-document, section 5.
+8.1 Proofs
+----------
 
-=======================  ===================  ===============  ===============  ================  ===
-Unit or leaf             Cells                WC setup / hold  BC setup / hold  Nets routed       DRC
-                                              (ps)             (ps)
-=======================  ===================  ===============  ===============  ================  ===
-sx_aln_tx                1,149                +1,085 / +20.5   +1,325 / +26.0   1,260 of 1,260    0
-sx_csr                   4,094                +473 / +16.8     +822 / +21.4     3,925 of 3,925    0
-sx_aln_rx (older RTL)    13,323 and 4 macros  +341 / +35.1     +1,095 / +1.4    12,715 of 12,715  0
-sx_dat_ptr               245                  +809 / +63.1     +983 / +41.2     196 of 196        0
-sx_dat_dly               1,868 and 3 macros   +1,252 / +20.1   +1,448 / +19.6   1,513 of 1,513    0
-sx_dat_bank (older RTL)  3,990 and 1 macro    +589 / +58.5     +1,086 / +15.0   3,983 of 3,983    0
-sx_dat_fq                8,749                +490 / +44.4     +1,048 / +34.1   8,598 of 8,598    0
-sx_itr_map               1,023                +966 / +35.0     +1,294 / +34.8   939 of 939        0
-sx_itr_sched             1,041                +939 / +32.2     +1,248 / +30.7   923 of 923        0
-sx_itr_scan              1,966                +1,033 / +69.9   +1,294 / +46.5   2,813 of 2,813    0
-sx_itr_adm               11,699               +613 / +2.5      +1,092 / +12.3   12,030 of 12,030  0
-sx_itr_xq (older RTL)    8,104                +547 / +87.1     +1,053 / +39.1   8,182 of 8,182    0
-sx_syn_lane              1,867 and 2 macros   +1,056 / +19.7   +1,220 / +3.9    1,768 of 1,768    0
-sx_ilv_wr                7,067                +619 / +16.7     +1,058 / +23.6   6,956 of 6,956    0
-sx_enc_mux               2,702                +836 / +49.9     +993 / +30.7     3,043 of 3,043    0
-=======================  ===================  ===============  ===============  ================  ===
+``make formal-long`` fails. The sx_itr_xq proof at the full entry width of
+41 bits passed its base case to depth 4, and its induction step reached
+the limit of 1,200 s in both of two attempts. The cover task of
+sx_lif_dsk_frame needs more than 128 steps and was stopped at step 21 of
+140.
+
+The three invariants of the iterated path are proved by composed contracts
+(formal proofs datasheet, section 3.11), with these parts left to
+simulation: the starting syndromes of the Horner accumulation and the rule
+that it never writes the set being iterated, the decoder contributions and
+the map (the decoders are free in every proof), the sx_syn lanes other
+than lane 21, the sx_dat lane stage for all 32 queues and 96 macros and its
+base pair, the read-out after the last half-iteration, the delay line at
+DELAY 4,793 (proved at reduced sizes), the reset synchronizer and a second
+reset. Each planted fault of the iterated path leaves its prove task
+UNKNOWN and fails its bmc task with a trace, which adds assumptions to
+reach the fault quickly. The bound-checker twins of the sequencer and FIFO
+contracts have not been shown to fire on a fault, are not bound in the
+sx_itr unit bench, and the sequencer twins read internal state by name.
+
+The line interface proofs replace the marker search by a stand-in that
+reports what the real search reports on a clean lane, assume descrambling
+on and no FIFO overflow in the lane lock proof, do not constrain the
+64-cycle watchdog limit, and assume frame starts at least 128 words apart
+in the deskew frame proof, where the real spacing is 510.
+
+8.2 Checkers and coverage
+-------------------------
+
+The syndrome-invariant checker, and the syndrome read twin when it seeds
+its shadow, read the syndrome RAM by hierarchical name, so they rely on
+sx_ram_2p placing a 32 by 32 array in one fakeregfile_32x46 and on the
+memory name inside its simulation model. They do not check the starting
+syndromes, which ``test-ilvsyn`` and the data scoreboards check.
+
+Coverage counts line points in procedural code only, because Verilator
+places none on continuous assignments, and it runs a subset of the
+top-level tests (RTL coverage datasheet, section 2). In the line interface
+the receive FIFO overflow branch is not reached, so RXQ_OVF has no test.
+
+8.3 Tests
+---------
+
+The parameter corners run 6 superframes each at BER 1e-3, outside CI.
+Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only.
+``test-code`` runs the galois BCH decoder on 10 patterns per set. Every
+other pattern is checked against directly built error patterns and a
+separate Python version of the decoding rule. The model's counters are
+compared with the design's at the end of each test only, because the
+model adds them when a superframe is decided.
+
+Each line interface test runs one seed. The counter update edge of the
+line interface registers and the exact overflow count are not checked. A
+reset input that starts low gives no falling edge in simulation, so a flop
+shows its random initial value until the first clk edge, and the reset
+checks of both tops start at the second edge. With other seeds than the
+named ones, a_ready_low_in_reset of the line interface was seen to fail
+on that first edge (seeds 1, 2, 4 and 5). The clock-edge checker
+sx_lif_edge_chk cannot flag a change that falls exactly on a clk edge.
+
+An exact FAS emulated in the payload of a lane during its search can delay
+alignment by one marker period (12.01 frames measured by ``lif-fas-emul``,
+against 12 for clean lanes), because a lane confirms one candidate at a
+time. A FAS one word after a bad marker of a locked lane is taken as a
+slip and costs two marker periods (13.02 frames), for which the
+specification gives no bound.
+
+8.4 Run time
+------------
+
+Each proof task has a wall-clock limit of 1,200 s, each mutant build one
+of 2,400 s and each mutant run one of 900 s, because every step of ``make
+ci`` shares the machine. A limit reached is still a failure, so ``make
+ci`` can fail for load alone.

@@ -24,25 +24,41 @@ proofs=(
   "sx_dat_dly g4_trim2"
   "sx_dat_dly g4_trim3_words3"
   "sx_dat_dly cover"
+  "sx_itr_sched rows32"
+  "sx_itr_sched shipped"
   "sx_itr own"
+  "sx_itr cross"
+  "sx_itr cover"
+  "sx_rxc prove"
+  "sx_aln_rx prove"
+  "sx_aln_rx cover"
 )
 
-# Shipped sizes and the cross task of sx_itr, too slow for the main table
+# Shipped sizes, too slow for the main table
 long=(
   "sx_itr_xq lanes12"
   "sx_dat_dly g16_trim8"
-  "sx_itr cross"
+  "sx_itr_xq width41"
+  "sx_lif_dsk_frame cover"
 )
 
-# Line interface FIFO and deskew
+# Line interface FIFO, deskew, fill and lane lock
 lif=(
   "sx_lif_afifo prove"
   "sx_lif_afifo depth8"
   "sx_lif_afifo depth16"
   "sx_lif_afifo slices"
+  "sx_lif_afifo tx"
+  "sx_lif_afifo tx16"
   "sx_lif_afifo cover"
+  "sx_lif_afifo cover_tx"
   "sx_lif_dsk prove"
   "sx_lif_dsk cover"
+  "sx_lif_dsk_frame prove"
+  "sx_lif_rxm prove"
+  "sx_lif_rxm cover"
+  "sx_lif_lane prove"
+  "sx_lif_lane cover"
 )
 
 case "${1:-}" in
@@ -99,11 +115,13 @@ prove() {
   echo "${status} $(($(date +%s) - start))" > "${dir}.result"
 }
 
-# The two longest proofs start first
+# The longest proofs start first
 launch=()
 for entry in "${proofs[@]}"; do
   case "${entry}" in
-    "sx_dat_fq prove" | "sx_itr_adm prove") launch=("${entry}" "${launch[@]}") ;;
+    "sx_dat_fq prove" | "sx_itr_adm prove" | "sx_itr own" | "sx_itr cross" | "sx_rxc prove")
+      launch=("${entry}" "${launch[@]}")
+      ;;
     *) launch+=("${entry}") ;;
   esac
 done

@@ -20,17 +20,22 @@ LIF_TOP_CHK     = $(sort $(wildcard $(LIF_ROOT)/dv/checkers/*.sv))
 LIF_INC        := -I$(LIF_ROOT)/rtl/include -I$(LIF_ROOT)/rtl/tables
 
 LIF_C          := $(abspath $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+                  $(LIF_DIR)/model/sx_lif_lock.c \
                   $(LIF_ROOT)/dv/model/sx_model.c $(LIF_ROOT)/dv/model/sx_model_code.c \
                   $(LIF_ROOT)/dv/tb/sx_tb_exit.cpp)
 LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_pkg.sv \
                   $(LIF_DIR)/tb/sx_lif_tb_pkg.sv
 LIF_TB_DEPS    := $(LIF_PKGS) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
 
+# C++ levels of the top-level benches: run-once code at -O0, the rest at -O1
 LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
                   --timescale 1ps/1fs --output-split-cfuncs 5000 \
                   -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j $(LIF_BUILD_JOBS) \
                   $(LIF_INC) -I$(LIF_DIR)/tb \
-                  -CFLAGS "-O2 -I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)"
+                  -CFLAGS "-I$(abspath $(LIF_DIR)/model) -I$(abspath $(LIF_ROOT)/dv/model)" \
+                  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Extra build flags, for example a lower C++ optimization for mutant copies
+LIF_VFLAGS     += $(LIF_EXTRA_VFLAGS)
 LIF_RUN_ARGS   := +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+10000000
 
 LIF_TB         := $(LIF_BUILD)/tb/Vsx_lif_tb
@@ -58,7 +63,7 @@ elab-lif:
 $(LIF_CLI): $(wildcard $(LIF_DIR)/model/*.[ch])
 	@mkdir -p $(dir $@)
 	$(CC) -std=c99 -O2 -Wall -Wextra -Werror -DSX_LIF_NO_SVDPI -I$(LIF_DIR)/model \
-	  $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c \
+	  $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_lif_chan.c $(LIF_DIR)/model/sx_lif_lock.c \
 	  $(LIF_DIR)/model/sx_lif_model_cli.c -lm -o $@
 
 $(LIF_TB): $(LIF_TB_DEPS) $(LIF_RTL) $(LIF_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f
@@ -91,11 +96,16 @@ LIF_T_SKEW     := $(addprefix lif-skew-late-,$(LIF_LANES)) $(addprefix lif-skew-
                   lif-skew-zero
 LIF_T_SLIP     := $(addprefix lif-li2-slip-,$(LIF_LANES))
 LIF_T_RSTLANE  := $(addprefix lif-rst-lane-,$(LIF_LANES))
+LIF_T_NEAR     := $(addprefix lif-fas-near-,$(LIF_LANES))
+LIF_T_FSLIP    := $(addprefix lif-fas-slip-,$(LIF_LANES))
+LIF_T_SLIPBITS := $(addprefix lif-slip-bits-,$(LIF_LANES))
+LIF_T_RSTPHASE := $(addprefix lif-rst-lane-phase-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
+LIF_T_ONE      += lif-dsk-ovf
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
-LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) \
-                  $(LIF_T_PERM)
+LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_RSTPHASE) lif-rst-tx-phase $(LIF_T_FSLIP) $(LIF_T_NEAR) \
+                  $(LIF_T_SLIPBITS) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) $(LIF_T_PERM)
 
 .PHONY: $(LIF_TESTS)
 
@@ -130,6 +140,21 @@ $(LIF_T_SLIP): lif-li2-slip-%:
 
 $(LIF_T_RSTLANE): lif-rst-lane-%:
 	$(call lif_run,$@,$(LIF_TB),+TEST=rstlane +LANE=$*)
+
+$(LIF_T_NEAR): lif-fas-near-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=fasnear +LANE=$*)
+
+$(LIF_T_FSLIP): lif-fas-slip-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=fasslip +LANE=$*)
+
+$(LIF_T_SLIPBITS): lif-slip-bits-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=slipbits +LANE=$*)
+
+$(LIF_T_RSTPHASE): lif-rst-lane-phase-%:
+	$(call lif_run,$@,$(LIF_TB),+TEST=rstphase +LANE=$*)
+
+lif-rst-tx-phase:
+	$(call lif_run,$@,$(LIF_TB),+TEST=txphase)
 
 lif-ber:
 	$(call lif_run,$@,$(LIF_TB),+TEST=ber)
@@ -170,6 +195,9 @@ lif-tx-lock:
 lif-fas-emul:
 	$(call lif_run,$@,$(LIF_TB),+TEST=fasemul)
 
+lif-dsk-ovf:
+	$(call lif_run,$@,$(LIF_TB),+TEST=dskovf +LANE=1)
+
 lif-self-loop:
 	$(call lif_run,$@,$(LIF_TB),+TEST=loop)
 
@@ -192,3 +220,12 @@ lif-tests:
 test-lif: lif-build
 	@mkdir -p $(LIF_BUILD)
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory lif-tests
+
+# -----------------------------------------------------------------------------
+# Bench build alone, for the coverage and mutant runs
+# -----------------------------------------------------------------------------
+# build-lif-<test> brings up the bench that lif-<test> runs on.
+lif-tb-build: $(LIF_TB)
+
+build-lif-%: $(LIF_TB)
+	@true
