@@ -245,32 +245,34 @@ sx_ilv_store        2,048       clock tree stage stopped by the flow's
                                 fakeregfile_32x46 macros. One run.
 sx_ilv_rd           21,159      killed for memory in detailed routing,
                                 at 6.3 GB on the shared machine. One run.
-sx_enc_par          10,609      one run on this tree, stopped at 60 % of
-                                the first detailed-routing pass (2,121
-                                violations, 6.9 GB) because the shared
-                                machine ran out of memory. After global
-                                routing it had 13,005 instances with 48
-                                fakeregfile_32x46 macros, WC setup slack
-                                +561 ps and −4.1 ps of hold slack. Hold
-                                repair at the clock tree stage placed 1,648
-                                buffers within the default limit.
-sx_enc_buf          21,917      not run. Above 15,000 cells a unit is laid
-                                out alone, and both layout places were
-                                taken until the end of the time available.
+sx_enc_par          10,609      two runs on this tree. The first was
+                                stopped at 60 % of the first
+                                detailed-routing pass (2,121 violations,
+                                6.9 GB) because the shared machine ran out
+                                of memory. The second, with two cores,
+                                ended that pass with 2,842 violations and
+                                was ended by a termination signal at 30 %
+                                of the second pass (2,434 violations),
+                                after 2 h 59 min at a peak of 8.3 GB. After
+                                global routing both had 13,005 instances
+                                with 48 fakeregfile_32x46 macros, a worst
+                                setup slack of +560.7 ps and −4.1 ps of
+                                hold slack. Hold repair placed 1,648
+                                buffers at the clock tree stage and 242 at
+                                global routing, within the default limit.
+sx_enc_buf          21,917      not run for lack of time. A unit above
+                                15,000 cells is laid out alone, and the
+                                sx_enc_par run held one of the two layout
+                                places for nearly all of the time.
 sx_enc_solve        21,300      not run, as sx_enc_buf
-sx_lif_rxq          4,478       not run, as sx_enc_buf (section 7.4)
-sx_lif_dsk          1,877       not run, as sx_enc_buf
-sx_lif_rxm          6,752       not run, as sx_enc_buf
-sx_lif_tx           24,225      not run, as sx_enc_buf
-sx_lif_csr          2,469       not run, as sx_enc_buf
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this
 tree. The counts of sx_ilv_rd, sx_enc_par, sx_enc_buf and sx_enc_solve are
 generic gate counts from Yosys before mapping, used only to order the
 runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
-their layout synthesis, and those of the line interface units come from
-the synthesis of ``make synth-lif`` with the hierarchy kept (section 7.2).
+their layout synthesis. The line interface units are listed in
+section 7.4.
 
 6 Whole-design timing
 =====================
@@ -576,13 +578,25 @@ sx_lif_csr    2,469      40 %   1       registers
 
 The cell counts are those of section 7.2. The utilization of sx_lif_dsk
 leaves room for its macros, as in the other units that hold register
-files. None of the six has been laid out yet, because both layout places
-were taken by the decoder leaves of section 4 until the end of the time
-available, and sx_lif_tx, above 15,000 cells, must be laid out alone.
-The constraint file was read without error by the flow's synthesis stage
-of sx_lif_rxq, sx_lif_tx and sx_lif_lane, on the RTL before the change of
-the lane resets, with both clocks, the clock groups and the crossing
-bounds in place in the two-clock units.
+files.
+
+The units that passed are listed below, with the columns of section 4.
+Both rows are on the RTL of this tree and were measured with the reset
+ports timed as data, so their slacks include the recovery and removal
+checks of the synchronized resets that the top passes to them.
+
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+Unit          Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
+                              (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+sx_lif_lane   3,621   0       494.3   42.6   511.1   31.2   1,170.8 24.7   3,345   0    24.5   2.0
+sx_lif_csr    3,348   0       419.1   44.6   814.8   13.4   1,176.3 19.8   3,158   0    21.3   1.9
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+
+In ``6_finish.rpt`` the worst removal slack is +46.4 ps in sx_lif_lane and
++21.3 ps in sx_lif_csr, and the worst recovery slack +1,262.4 ps and
++1,086.8 ps. Neither unit needed a hold buffer at the clock tree or global
+routing stage.
 
 7.5 Netlist checks
 ------------------
