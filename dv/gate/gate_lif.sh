@@ -122,7 +122,7 @@ fi
 # The lif checkers bind to the RTL units, which the flat netlist no longer
 # holds, so the bench runs with its own checks only.
 lif=$root/dv/lif
-model="$lif/model/sx_lif_model.c $lif/model/sx_lif_chan.c $root/dv/model/sx_model.c \
+model="$(ls "$lif"/model/*.c | grep -v '_cli\.c$' | tr '\n' ' ') $root/dv/model/sx_model.c \
        $root/dv/model/sx_model_code.c $root/dv/tb/sx_tb_exit.cpp"
 packages="$root/dv/tb/sx_tb_pkg.sv $lif/model/sx_lif_model_pkg.sv $lif/tb/sx_lif_tb_pkg.sv"
 
