@@ -598,6 +598,18 @@ In ``6_finish.rpt`` the worst removal slack is +46.4 ps in sx_lif_lane and
 +1,086.8 ps. Neither unit needed a hold buffer at the clock tree or global
 routing stage.
 
+sx_lif_rxq and sx_lif_dsk were laid out side by side in the last half
+hour and stopped by hand in detailed routing when the time ran out, so
+they have no row. sx_lif_rxq, with its two clocks, the clock groups and
+the crossing bounds in place, reached 30 % of the first pass (729
+violations, 2.3 GB) after global routing with 7,328 instances, a worst
+setup slack of +1,045.7 ps, a worst hold slack of +28.0 ps and no hold
+buffer. sx_lif_dsk reached 60 % of the second pass (293 violations,
+2.8 GB) after global routing with 4,028 instances, +604.0 ps of setup
+slack and +0.4 ps of hold slack, after hold repair had placed 76 buffers
+at the clock tree stage and 18 at global routing. sx_lif_rxm and sx_lif_tx
+were not run for lack of time.
+
 7.5 Netlist checks
 ------------------
 
