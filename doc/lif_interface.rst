@@ -431,10 +431,11 @@ cycles and never gains or loses a request over time. The source uses
 tx_req as its valid. With sx_top, the ODU source drives sys_tx_valid from
 tx_req, and line_tx_valid then reaches tx_valid as tx_req delayed by D_enc.
 Each request is raised no earlier than the third and no later than the
-fourth clk edge after the tx_lane_clk edge that counts its lane cycle,
+fifth clk edge after the tx_lane_clk edge that counts its lane cycle,
 which allows two edges for the synchronizer (SX_LIF_SYNC_DEPTH = 2), one
-for the request register and one for a request held back behind the
-previous one.
+for the request register, one for a request held back behind the
+previous one and one for a count bit that the first synchronizer flop
+resolves late.
 
 The input contract is that tx_valid equals tx_req delayed by a number of
 cycles that may wander over time, so that the count of valid words stays

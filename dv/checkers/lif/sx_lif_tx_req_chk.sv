@@ -4,7 +4,7 @@
 
 module sx_lif_tx_req_chk #(
     parameter int LATENCY_MIN = 3,
-    parameter int LATENCY_MAX = 4
+    parameter int LATENCY_MAX = 5
 ) (
     input logic tx_lane_clk,
     input logic tx_lane_rst_n,
