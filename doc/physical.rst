@@ -13,7 +13,8 @@ every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
 Units above about 40,000 cells are laid out as their leaf modules instead
-(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). sx_syn and sx_ilv
+(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). The line interface
+sx_lif_top is laid out as its units for the same reason (section 7.4). sx_syn and sx_ilv
 came below that size when their 32-word RAMs moved to register files, but
 no whole layout of either has been tried. The whole design is timed
 separately by linking the synthesized unit netlists under sx_top
@@ -26,12 +27,14 @@ separately by linking the synthesized unit netlists under sx_top
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk``) once per
 unit, each in its own folder ``build/pnr/<unit>/`` (WORK_HOME), and then
 ``syn/pnr/check.py``. ``PNR_UNITS`` selects a subset and ``PNR_JOBS=2``
-runs two units side by side. The check reads the flow's reports and fails
+runs two units side by side. The name ``lif`` stands for the six line
+interface units in ``PNR_UNITS`` and in the arguments of the check. The check reads the flow's reports and fails
 when a report or a line in it is missing or does not parse, so a unit that
 did not finish is a failure, never a blank row.
 
 The settings shared by every unit are listed below. The units, their file
-lists and their core utilization are in ``syn/pnr/units.mk``.
+lists, their core utilization and, where it is not ``sx.sdc``, their
+constraint file are in ``syn/pnr/units.mk``.
 
 ========================  ===================================================
 Setting                   Value
@@ -80,8 +83,9 @@ final metrics (``6_report.json``).
 3 Constraints
 =============
 
-``syn/pnr/sx.sdc`` is the one constraint file of every unit. Its values and
-the reason for each are listed below.
+``syn/pnr/sx.sdc`` is the constraint file of every decoder unit. The line
+interface units take ``syn/pnr/sx_lif.sdc`` instead (section 7.1). The
+values of ``sx.sdc`` and the reason for each are listed below.
 
 ===================  ==========  ============================================
 Constraint           Value       Reason
@@ -143,9 +147,9 @@ sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513
 sx_dat_bank   4,307   1       1,884   31.5   792     40.4   1,128   18.1   4,295   0    15.5   3.5   final
 sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8   final
 sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5   final
-sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   final
+sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   older
 sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4   final
-sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   final
+sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   older
 sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3   older
 sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8   final
 sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9   final
@@ -169,12 +173,24 @@ slack is +30.5 ps at BC and its worst recovery slack +1,323 ps at WC
 measured with an earlier false path from rst_n, so its slacks leave out
 those checks.
 
-The two rows on older RTL differ from this tree as follows. sx_aln_rx
+The rows on older RTL differ from this tree as follows. sx_aln_rx
 predates the 11 copies of its byte offset register (891 more cells as
 mapped). sx_itr_xq predates the copy of the write pointer in each entry.
-A repeat of sx_itr_xq on this tree was stopped three times, in global
-and detailed routing, when the shared machine had less than 3 GB of
-memory left. sx_aln_rx was not repeated for lack of time.
+sx_itr_adm predates the removal of its checks against the time left in
+the half-iteration, and sx_itr_sched the removal of the time-left output
+that fed them.
+
+A repeat of sx_itr_xq on this tree was stopped three times, in global and
+detailed routing, when the shared machine had less than 3 GB of memory
+left. A fourth run, with two cores beside the sx_enc_par run of section 5,
+reached 90 % of the first detailed-routing pass with 5,315 violations at
+3.8 GB and was stopped after 2 hours 9 minutes, when the two layouts
+together passed the 11 GB they were given. That is its best figure. After
+global routing it had 12,511 instances at 41.5 % utilization, a worst
+setup slack of +410.7 ps and a worst hold slack of +34.7 ps over both
+corners (the flow's global-routing metrics), and no hold buffer had been
+added. sx_aln_rx, sx_itr_adm and sx_itr_sched were
+not repeated for lack of time.
 
 5 Units not laid out
 ====================
@@ -196,8 +212,9 @@ sx_ilv, whole       32,719      first run at 30 % utilization stopped by
                                 stage with 6,842 buffers. WC setup slack
                                 +883 ps after the clock tree, 52,389
                                 instances, 2.7 h, 1.9 GB. A second run at
-                                20 % had not finished when this table was
-                                written. Its leaf sx_ilv_wr passed.
+                                20 % did not finish. After these two
+                                attempts it is not run again. Its leaf
+                                sx_ilv_wr passed.
 sx_itr, whole       363,912     larger than what routes on this machine.
                                 Its five leaves passed, and its four
                                 sx_bdc engines are listed below.
@@ -206,7 +223,8 @@ sx_dat, whole       433,453     larger than what routes on this machine.
 sx_enc, whole       88,372      not run. Its leaf sx_enc_mux passed.
 sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
                                 its leaves sx_bdc_loc and sx_bdc_pos
-sx_bdc_loc          24,777      two runs, both without a result. The
+sx_bdc_loc          24,777      two runs, both without a result, and not
+                                repeated on this tree for lack of time. The
                                 first was killed for memory at 80 % of the
                                 first detailed-routing pass (7.3 GB), the
                                 second was stopped for lack of time in that
@@ -216,7 +234,10 @@ sx_bdc_loc          24,777      two runs, both without a result. The
 sx_bdc_pos          45,338      one run, stopped for lack of time at 60 %
                                 of the first detailed-routing pass (10.7
                                 GB, 9,383 violations). After global
-                                routing the WC setup slack was +524 ps.
+                                routing the WC setup slack was +524 ps. Not
+                                repeated, because it needs more memory
+                                than the 11 GB that the layouts of this
+                                tree were given.
 sx_ilv_store        2,048       clock tree stage stopped by the flow's
                                 limit on hold buffers (RSZ-0060) after
                                 1,473 buffers, with −71 ps of hold slack
@@ -224,24 +245,34 @@ sx_ilv_store        2,048       clock tree stage stopped by the flow's
                                 fakeregfile_32x46 macros. One run.
 sx_ilv_rd           21,159      killed for memory in detailed routing,
                                 at 6.3 GB on the shared machine. One run.
-sx_enc_par          10,609      one run on this tree, stopped at 60 % of
-                                the first detailed-routing pass (2,121
-                                violations, 6.9 GB) because the shared
-                                machine ran out of memory. After global
-                                routing it had 13,005 instances with 48
-                                fakeregfile_32x46 macros, WC setup slack
-                                +561 ps and −4.1 ps of hold slack. Hold
-                                repair at the clock tree stage placed 1,648
-                                buffers within the default limit.
-sx_enc_buf          21,917      not run for lack of time
-sx_enc_solve        21,300      not run for lack of time
+sx_enc_par          10,609      two runs on this tree. The first was
+                                stopped at 60 % of the first
+                                detailed-routing pass (2,121 violations,
+                                6.9 GB) because the shared machine ran out
+                                of memory. The second, with two cores,
+                                ended that pass with 2,842 violations and
+                                was ended by a termination signal at 30 %
+                                of the second pass (2,434 violations),
+                                after 2 h 59 min at a peak of 8.3 GB. After
+                                global routing both had 13,005 instances
+                                with 48 fakeregfile_32x46 macros, a worst
+                                setup slack of +560.7 ps and −4.1 ps of
+                                hold slack. Hold repair placed 1,648
+                                buffers at the clock tree stage and 242 at
+                                global routing, within the default limit.
+sx_enc_buf          21,917      not run for lack of time. A unit above
+                                15,000 cells is laid out alone, and the
+                                sx_enc_par run held one of the two layout
+                                places for nearly all of the time.
+sx_enc_solve        21,300      not run, as sx_enc_buf
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this
 tree. The counts of sx_ilv_rd, sx_enc_par, sx_enc_buf and sx_enc_solve are
 generic gate counts from Yosys before mapping, used only to order the
 runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
-their layout synthesis.
+their layout synthesis. The line interface units are listed in
+section 7.4.
 
 6 Whole-design timing
 =====================
@@ -321,6 +352,39 @@ by hand after 41 minutes at 4.0 GB, in the OPT_EXPR pass that follows the
 fine technology mapping of ``synth``, before the cell mapping by ABC,
 because the shared machine had run out of memory.
 
+The linked runs were not repeated on the tree that holds the admission
+change of sx_itr (sx_itr_adm without its time-left checks, sx_itr_sched
+without its time-left output). The unit netlists of sx_csr, sx_aln_rx,
+sx_aln_tx, sx_ilv, sx_syn and sx_enc were synthesized again on this tree
+with ``syn/synth.sh`` and ``syn/repair.sh`` as ``make synth`` runs them,
+and they repeat the figures of the table above. Their times and peaks are
+listed below.
+
+==========  ==========  ===========  ===========  ==========================
+Unit        Cells       As mapped    Repaired     Synthesis, repair
+==========  ==========  ===========  ===========  ==========================
+sx_csr      3,468       +609 ps      +609 ps      1 min 4 s, 37 s, 0.2 GB
+sx_aln_tx   453         +1,407 ps    +1,407 ps    38 s, 26 s, 0.2 GB
+sx_aln_rx   10,671      +303 ps      +639 ps      2 min 20 s, 1 min 31 s,
+                                                  0.2 GB
+sx_ilv      32,719      +918 ps      +1,042 ps    8 min 20 s, 10 min 29 s,
+                                                  0.4 GB
+sx_syn      48,143      +1,094 ps    +1,121 ps    14 min 38 s, 8 min 41 s,
+                                                  0.4 GB
+sx_enc      88,372      +748 ps      not run      23 min 37 s, 0.6 GB
+==========  ==========  ===========  ===========  ==========================
+
+The final sx_dat netlist was synthesized again and stopped by hand after
+1 hour 32 minutes at 2.9 GB, in its last ABC pass, and the sx_itr netlist
+with the admission change was started twice and stopped after 25 and 10
+minutes. The first sx_itr run was stopped by mistake together with a run
+on the RTL before the admission change. The second, the sx_dat run and
+the repair of sx_enc were stopped to keep the layouts of section 4 within
+the memory they were given, when the shared machine stood at a load
+average of 25 to 35 and had 4 to 8 GB available. The repair of the final
+sx_dat netlist has therefore still not run, and neither linked run covers
+the admission change.
+
 7 Line interface synthesis
 ==========================
 
@@ -336,8 +400,8 @@ a second time with the hierarchy kept, to count the cells of each unit.
 7.1 Constraints
 ---------------
 
-``syn/pnr/sx_lif.sdc`` serves synthesis and a later layout. The clocks and
-rules are listed below.
+``syn/pnr/sx_lif.sdc`` serves synthesis and the layout of each unit
+(section 7.4). The clocks and rules are listed below.
 
 ======================  =============  ======================================
 Constraint              Value          Reason
@@ -385,6 +449,20 @@ Before placement their recovery and removal checks are switched off,
 because the reset nets are unbuffered, so the synchronized lane resets are
 first checked in layout.
 
+A unit read alone gets only the clocks of the clock ports it has. The
+receive FIFO unit sx_lif_rxq has one lane clock, named rx_lane_clk on its
+port rxq_lane_clk, and sx_lif_tx has clk and tx_lane_clk. The other four
+units have clk alone, so they carry no clock groups and no crossing bounds.
+A unit with two clocks must hold both kinds of crossing register, or the
+file stops with an error. The lane ports of each lane clock are named in
+the file (the lane resets and lane data), and every other port is a clk
+port with the budgets above. The reset bounds of the table apply to the
+ports of sx_lif_top only. A unit receives its resets already synchronized
+by the top, so a unit reset that reached another domain would be timed
+against the nearest edges and show as a violation. On the netlist of
+``make synth-lif`` this form of the file gives the same slacks as the
+earlier form that named the ports of sx_lif_top alone.
+
 7.2 Size
 --------
 
@@ -393,18 +471,19 @@ The flat netlist is summarized below.
 =========================  ==========
 Item                       Count
 =========================  ==========
-cells, as mapped           65,265
-flops                      16,235
+cells, as mapped           65,516
+flops                      16,295
 fakeregfile_128x64         4
-tie cells                  2,623
-instances after repair     65,838
+tie cells                  2,678
+instances after repair     66,090
 =========================  ==========
 
 The tie cells come from the hilomap step of ``syn/synth.sh``, which places
 one cell per constant pin, mostly on the unused set input of each flop
 with an asynchronous reset. The layout flow's synthesis shares one tie
-cell (hilomap -singleton), so about 62,600 cells remain. Either figure is above the 40,000 cells planned for a whole
-layout of sx_lif_top.
+cell (hilomap -singleton), so about 62,800 cells remain. Either figure is
+above the 40,000 cells planned for a whole layout of sx_lif_top, which is
+therefore laid out unit by unit (section 7.4).
 
 The cells of each unit, with the hierarchy kept and before tie cells, are
 listed below. Each unit's count holds its leaves: the receive FIFOs are
@@ -416,19 +495,19 @@ Unit                  Instances  Cells each    Cells
 ====================  =========  ============  ==========
 sx_lif_rxq            4          4,478         17,912
 sx_lif_afifo, rx      4          4,265         17,060
-sx_lif_lane           4          2,641-2,661   10,613
-sx_lif_lane_srch      4          1,999         7,996
+sx_lif_lane           4          2,738-2,757   11,003
+sx_lif_lane_srch      4          2,001         8,004
 sx_lif_dsk            1          1,877         1,877
-sx_lif_rxm            1          6,738         6,738
-sx_lif_tx             1          24,180        24,180
+sx_lif_rxm            1          6,752         6,752
+sx_lif_tx             1          24,225        24,225
 sx_lif_afifo, tx      1          16,526        16,526
-sx_lif_tx_frm         1          6,762         6,762
+sx_lif_tx_frm         1          6,807         6,807
 sx_lif_tx_lane        1          818           818
 sx_lif_tx_req         1          70            70
 sx_lif_csr            1          2,469         2,469
-sx_rst_sync           11         4             44
-reset gates           1          5             5
-sx_lif_top                                     63,838
+sx_rst_sync           6          4             24
+sx_sync, top          5          4             20
+sx_lif_top                                     64,287
 ====================  =========  ============  ==========
 
 The five asynchronous FIFOs hold 33,586 cells, over half of the design.
@@ -453,25 +532,76 @@ paths inside the domain (ports included) and for the crossings into it.
 Clock               Inside,      Inside,        Crossings,   Crossings,
                     mapped       repaired       mapped       repaired
 ==================  ===========  =============  ===========  =============
-clk                 +557.8       +584.6         +1,523.9     +1,523.9
-rx_lane_clk0        +1,650.5     +1,650.5       +1,704.4     +1,704.4
-rx_lane_clk1        +1,556.2     +1,556.2       +1,695.3     +1,695.3
-rx_lane_clk2        +1,625.2     +1,625.2       +1,703.7     +1,703.7
-rx_lane_clk3        +1,608.6     +1,608.6       +1,704.0     +1,704.0
-tx_lane_clk         +1,606.8     +1,606.8       +1,710.7     +1,710.7
+clk                 +551.6       +551.6         +1,387.2     +1,387.2
+rx_lane_clk0        +1,659.3     +1,659.3       +1,703.7     +1,703.7
+rx_lane_clk1        +1,649.7     +1,649.7       +1,705.7     +1,705.7
+rx_lane_clk2        +1,659.0     +1,659.0       +1,709.0     +1,709.0
+rx_lane_clk3        +1,650.5     +1,650.5       +1,704.0     +1,704.0
+tx_lane_clk         +1,602.9     +1,602.9       +1,704.4     +1,704.4
 ==================  ===========  =============  ===========  =============
 
-No path has negative slack. As mapped, the worst path is in sx_lif_lane of
-lane 2. It starts at a register that drives 138 loads unbuffered (525 ps on
-its output) and ends at lane_fcnt. After repair_design, which inserted 573
-buffers, that load is split and the worst path (+584.6 ps) runs between
-two registers on core_rst_n through 25 cells of logic. The worst crossing
-is the FIFO data path of lane 2 from its storage (rx_lane_clk2) into
-rxq_data_q (clk), 343 ps against the 1,875 ps bound. Into each lane clock
-the worst crossing is the top bit of a gray pointer from clk, bounded by
-the 1,875 ps sending period. repair_design counts wire capacitance as
-zero, so its figures are optimistic. The reset max delays act only on
-recovery and removal checks, so they are not exercised by this run.
+No path has negative slack. The figures are those of the RTL of this tree,
+in which each lane reset reaches the core side as a level through sx_sync.
+The worst path inside clk runs between two registers through 24 cells of
+logic and is the same before and after repair_design, which inserted 574
+buffers. The worst crossing into clk is the transmit lane reset from its
+port to the first flop of its sx_sync level, 457.8 ps against the 1,875 ps
+bound. Into each lane clock the worst crossing is the top bit of a gray
+pointer from clk, bounded by the 1,875 ps sending period. repair_design
+counts wire capacitance as zero, so its figures are optimistic. The reset
+max delays from rst_n act only on recovery and removal checks, so they are
+not exercised by this run.
 
-``make synth-lif`` took 3 minutes 10 seconds on the shared machine, with
-no process above 0.6 GB.
+``make synth-lif`` took 7 minutes 16 seconds on the shared machine at a
+load average near 25, with no process above 0.6 GB.
+
+7.4 Layout
+----------
+
+sx_lif_top is laid out as its units, each by ``make pnr PNR_UNITS=<unit>``
+(or ``PNR_UNITS=lif`` for all six) from the shared ``syn/pnr/config.mk``
+and from ``syn/pnr/sx_lif.sdc`` in the unit form of section 7.1. Each unit
+is laid out once however many instances the top holds, so the four lanes
+are covered by one layout of sx_lif_rxq and one of sx_lif_lane. The units
+and their settings are listed below.
+
+============  =========  =====  ======  ================================
+Unit          Cells      Util   Clocks  Content
+============  =========  =====  ======  ================================
+sx_lif_rxq    4,478      40 %   2       receive FIFO of one lane
+sx_lif_lane   2,738      40 %   1       lane alignment and descrambling
+sx_lif_dsk    1,877      30 %   1       deskew, four fakeregfile_128x64
+sx_lif_rxm    6,752      40 %   1       recombination
+sx_lif_tx     24,225     40 %   2       transmit FIFO, framing and lanes
+sx_lif_csr    2,469      40 %   1       registers
+============  =========  =====  ======  ================================
+
+The cell counts are those of section 7.2. The utilization of sx_lif_dsk
+leaves room for its macros, as in the other units that hold register
+files.
+
+The units that passed are listed below, with the columns of section 4.
+Both rows are on the RTL of this tree and were measured with the reset
+ports timed as data, so their slacks include the recovery and removal
+checks of the synchronized resets that the top passes to them.
+
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+Unit          Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
+                              (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+sx_lif_lane   3,621   0       494.3   42.6   511.1   31.2   1,170.8 24.7   3,345   0    24.5   2.0
+sx_lif_csr    3,348   0       419.1   44.6   814.8   13.4   1,176.3 19.8   3,158   0    21.3   1.9
+============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+
+In ``6_finish.rpt`` the worst removal slack is +46.4 ps in sx_lif_lane and
++21.3 ps in sx_lif_csr, and the worst recovery slack +1,262.4 ps and
++1,086.8 ps. Neither unit needed a hold buffer at the clock tree or global
+routing stage.
+
+7.5 Netlist checks
+------------------
+
+The netlist of ``make synth-lif`` is checked by ``make gate-lif-xprop``
+and ``make gate-lif-sim`` (gate-level simulation datasheet, section 7).
+gate-lif-xprop passed, with every control output known after each reset
+from X. gate-lif-sim has not run to a result.
