@@ -605,3 +605,26 @@ The netlist of ``make synth-lif`` is checked by ``make gate-lif-xprop``
 and ``make gate-lif-sim`` (gate-level simulation datasheet, section 7).
 gate-lif-xprop passed, with every control output known after each reset
 from X. gate-lif-sim has not run to a result.
+
+8 Open items
+============
+
+The ``(* keep *)`` attributes that hold register copies apart in sx_syn,
+sx_ilv, sx_itr, sx_dat and sx_aln_rx are Yosys-specific. In sx_dat and
+sx_aln_rx the copies are one replicated vector in one always block, which
+held apart in sx_aln_rx by a named run and in sx_dat only by its slack. The
+same form merged in an sx_itr trial.
+
+The register files are characterized with 50 ps of hold at BC, and the
+224 that hold the syndrome and interleaver RAMs have about 9,900 driven
+input pins. In sx_ilv_store this hold could not be repaired within the
+flow's buffer limit (section 5). Their Liberty does not state the read of
+a word written at the same edge, which the models and the wrapper test
+take as the old word.
+
+A second flat synthesis of sx_top (``syn/synth.sh sx_top``), on the tree
+with the admission change, under an address-space cap of 9 GiB and beside
+the layouts and test runs of other work, was stopped by hand after 44
+minutes at a peak of 2.9 GB, in the OPT pass that follows MEMORY_MAP in
+``synth`` and before fine technology mapping, to free memory for the test
+runs. The whole design is timed by linking the unit netlists (section 6).
