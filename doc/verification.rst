@@ -545,9 +545,11 @@ The checks below are all in ``make test`` unless stated otherwise.
        ``make formal-long`` fails, because the sx_itr_xq proof at the full
        entry width is undecided after two attempts of 1,200 s
      - ``formal``, ``formal-long``
-   * - sx_lif_afifo with two unrelated clocks at four sizes and the deskew
-       lockstep read of sx_lif_dsk, unbounded, covers reached
-     - 7 of 7 passed in 17 s
+   * - sx_lif_afifo with two unrelated clocks in both orientations and with
+       the lane resets, the deskew lockstep read and frame counts of
+       sx_lif_dsk, the fill rule of sx_lif_rxm and the lane lock bound of
+       sx_lif_lane, unbounded, covers reached
+     - 15 of 15 passed in 310 s at a load average of about 30
      - ``formal-lif`` (in ``formal``)
    * - RTL coverage of the unit tests and a top-level subset, with the
        cover points of the test plan
