@@ -241,10 +241,10 @@ formal-long:
 formal-sx_%:
 	bash scripts/run_formal.sh --only sx_$*
 
-# Coverage benches at -O1. At -O0 the top-level loop test ran for 196 s of
-# CPU time, and the aligner test ran 6.7 times longer than at -O1 with the
-# same coverage data, which outweighs the longer compile.
-SX_COV_OPT ?= -O1
+# Coverage benches at -O0. At -O1 the run-once code of the instrumented
+# benches compiles for too long (one file of the sx_bdc bench ran past 44
+# minutes), which outweighs the faster runs.
+SX_COV_OPT ?= -O0
 
 coverage:
 	SX_COV_OPT=$(SX_COV_OPT) bash scripts/run_coverage.sh
