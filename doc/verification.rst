@@ -125,8 +125,8 @@ at -O2 and 567 s at the lower levels, both without the compiler cache, and
 ran for 42.5 s and 47.1 s at the lower levels. Before the latest change to
 sx_lif_afifo_chk, ``lif-li3`` failed at both levels on a_rd_level_bound and
 a_rd_empty_after_reset. On this tree it passes at the lower levels.
-Coverage builds its own instrumented copy of every bench, at -O1 since the
-measurement of section 2.3. The runs of the mutant runner without a mutant
+Coverage builds its own instrumented copy of every bench at -O0 (section
+2.3 gives why -O1 was tried and dropped). The runs of the mutant runner without a mutant
 use the builds of ``make test`` in the working tree.
 
 The small unit benches keep their levels, because their C++ compile is
@@ -335,8 +335,11 @@ The largest cost left is the top-level coverage tests. The loop test took
 against 13.7 s on the -O1 build of ``make test``. The aligner bench built
 for coverage took 61.2 s to compile and 19.8 s to run at -O0, and 87.7 s
 and 3.0 s at -O1, and both runs wrote the same coverage data. The coverage
-benches are therefore built at -O1 (SX_COV_OPT in the Makefile). Its
-effect on a whole run has not been measured.
+benches were therefore built at -O1 (SX_COV_OPT in the Makefile) for one
+whole run, in which the run-once file of the instrumented sx_bdc bench
+(``Vsx_bdc_tb___024root__9__Slow.cpp``) was still compiling after 44
+minutes, with two files of the receive-core bench past 25 minutes. The
+coverage benches are built at -O0 again.
 
 The runs below shared the machine with layouts, synthesis and the builds of other
 trees, at a load average of 27 to 53 on 8 cores, and none of them
