@@ -330,6 +330,19 @@ m11 ran beside the runs without a mutant and is left out.
      - 114 to 124
      - 156 to 181
 
+A clean ``.ci/run`` of this tree (with the coverage benches at -O1) was
+run on the shared machine with 6 jobs, first on cores 2 to 7 beside
+layouts and a 2-core run, then on all 8 cores. It passed lint (145 s),
+elab (280 s), the decoder proofs (1,418 s, one at a time), the line
+interface proofs (1,634 s), the decoder mutant table (2,190 s), every
+test of ``test-lif`` (2,387 s), the line interface mutant table (2,558 s)
+and the 33 top-level and receive-core tests, each time counted from the
+start of the run. Its coverage step was still compiling the instrumented
+benches after an hour, and the run was stopped there. A 2-core run of
+this tree (``taskset -c 0,1``) had passed lint, elab, the unit tests and
+the decoder mutant table when it was stopped at 3,737 s to free the cores.
+No whole run of this tree has been timed.
+
 The largest cost left is the top-level coverage tests. The loop test took
 195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
 against 13.7 s on the -O1 build of ``make test``. The aligner bench built
