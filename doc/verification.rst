@@ -341,7 +341,9 @@ start of the run. Its coverage step was still compiling the instrumented
 benches after an hour, and the run was stopped there. A 2-core run of
 this tree (``taskset -c 0,1``) had passed lint, elab, the unit tests and
 the decoder mutant table when it was stopped at 3,737 s to free the cores.
-No whole run of this tree has been timed.
+``make coverage`` alone, with the benches at -O0 again, then passed on
+this tree in 34 min 20 s on 5 shared cores. No whole run of this tree has
+been timed.
 
 The largest cost left is the top-level coverage tests. The loop test took
 195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
@@ -569,9 +571,10 @@ The checks below are all in ``make test`` unless stated otherwise.
      - ``formal-lif`` (in ``formal``)
    * - RTL coverage of the unit tests and a top-level subset, with the
        cover points of the test plan
-     - 99.77 % of lines (869 of 871, the function bodies of
-       ``rtl/include`` counted), 100 % of branches (552 of 552), 22 of 22
-       cover points hit
+     - 99.78 % of lines (891 of 893, the function bodies of
+       ``rtl/include`` counted), 100 % of branches (564 of 564), 22 of 22
+       cover points hit; line interface 100 % of lines (357 of 357),
+       99.58 % of branches (237 of 238), 37 of 37 cover points
      - ``coverage``
    * - mutants of every unit (deliberate test bugs,
        ``dv/mutants/mutants.tsv``)

@@ -98,9 +98,10 @@ Sign-off summary:
   no negative slack at WC and BC).
 * Proofs: 21 of 21 decoder proofs and 15 of 15 line interface proofs
   (`make formal`).
-* Coverage: decoder 99.77 % of lines, 100 % of branches and 22 of 22 cover
-  points on the tree before this change; line interface 100 % of lines,
-  99.58 % of branches and 37 of 37 cover points (`make coverage`).
+* Coverage: decoder 99.78 % of lines (891 of 893), 100 % of branches and
+  22 of 22 cover points;
+  line interface 100 % of lines, 99.58 % of branches and 37 of 37 cover
+  points (`make coverage`).
 * Mutants (deliberate test bugs): 30 live decoder rows, 29 killed and one
   equivalent; 30 line interface rows, all killed (`make mutants`).
 * Gate level: both netlists leave reset with every control output known
@@ -120,7 +121,8 @@ with an empty HOME, `.ci/run` on the tree before this change took 26 min
 CI limit. On this tree a clean `.ci/run` on 6 to 8 shared cores passed
 lint, elab, formal, every test and both mutant tables within 43 min, while
 its coverage benches, then built at -O1, were still compiling after an
-hour; coverage is back at -O0, and `make coverage` alone on this tree COVTIME.
+hour; coverage is back at -O0, and `make coverage` alone on this tree then
+passed in 34 min 20 s on 5 shared cores.
 No whole run of this tree has been timed (verification and sign-off,
 section 2.3).
 
