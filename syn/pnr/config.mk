@@ -75,4 +75,12 @@ ifneq ($($(PNR_UNIT)_BUFFER_PERCENT),)
   export PRE_GLOBAL_ROUTE_TCL  = $(SX_ROOT)/syn/pnr/buffers.tcl
 endif
 
+# Hold repair aims at zero slack on estimated parasitics. A unit whose hold
+# slack drops below zero once the routed parasitics are extracted sets
+# HOLD_MARGIN, a positive repair target in ps, so the repair leaves room for
+# that drift.
+ifneq ($($(PNR_UNIT)_HOLD_MARGIN),)
+  export HOLD_SLACK_MARGIN = $($(PNR_UNIT)_HOLD_MARGIN)
+endif
+
 export POST_FINAL_REPORT_TCL    = $(SX_ROOT)/syn/pnr/corners.tcl

@@ -134,7 +134,9 @@ sx_lif_lane_UTIL  := 40
 sx_lif_dsk_TOP    := sx_lif_dsk
 sx_lif_dsk_FILES  := sx_lif_dsk.v sx_ram_2p.v
 sx_lif_dsk_SDC    := sx_lif.sdc
-sx_lif_dsk_UTIL   := 30
+sx_lif_dsk_UTIL   := 20
+sx_lif_dsk_HOLD_MARGIN := 20
+sx_lif_dsk_BUFFER_PERCENT := 100
 
 sx_lif_rxm_TOP    := sx_lif_rxm
 sx_lif_rxm_FILES  := sx_lif_rxm.v
