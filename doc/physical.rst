@@ -277,113 +277,141 @@ section 7.4.
 6 Whole-design timing
 =====================
 
-The synthesized unit netlists are linked under a structural sx_top by
-``syn/sta_top.sh`` (run by ``make synth``) and timed in one OpenSTA pass at
-the slow corner on data pins, with the port budgets of ``sx.sdc`` at the
-chip pins. The synchronized reset net is cut, because it is unbuffered in
-this netlist and feeds only asynchronous reset pins and pready. The result
-on the netlists of release 1.0 is listed below, per unit instance at its
-endpoints. The netlists of this tree follow after it.
+The whole design is timed by linking the synthesized unit netlists under a
+structural sx_top. ``syn/sta_top.sh`` maps the top-level glue (the reset
+synchronizer and tie cells) with the units as black boxes, reads the eight
+unit netlists beside it and times the result in one OpenSTA pass at the
+slow corner, with ``sx.sdc`` applied at the chip pins. It runs once on the
+netlists as mapped and once with ``--repaired`` on the netlists that
+``syn/repair.sh`` wrote after repair_design. ``make synth`` runs both after
+the unit runs. The unit netlists are those of this tree, which holds the
+admission change of sx_itr and the copies of the sx_dat input valid per
+bank group.
 
-=============  ==========  ==================  ===============================
-Instance       Cells       Worst slack (ps)    Start point of that path
-=============  ==========  ==================  ===============================
-u_csr          3,293       −815                input penable
-u_aln_rx       10,671      −437                a register of u_csr
-u_rxc.u_dat    433,453     +190                inside u_rxc.u_dat
-u_rxc.u_syn    48,143      +207                u_rxc.u_itr
-u_rxc.u_itr    363,912     +435                u_aln_rx
-u_rxc.u_ilv    32,719      +474                u_aln_rx
-u_enc          88,372      +748                inside u_enc
-u_aln_tx       453         +1,219              input sys_tx_valid
-top glue       15                              reset synchronizer and ties
-total          981,031     −815
-=============  ==========  ==================  ===============================
+6.1 Results
+-----------
 
-These are netlists as mapped, without placement or buffering. The worst
-path enters at penable with its 375 ps budget and passes an OR3x1 gate of
-the APB decode in u_csr that spends 1,923 ps on its unbuffered load. The
-second starts at a control register of u_csr and ends in u_aln_rx. sx_csr
-alone passed layout with the same port budgets at +473 ps (WC), where the
-flow buffers that net, but the two paths are not closed as mapped. The
-boundary paths from sx_itr to sx_syn and from sx_aln_rx into sx_itr and
-sx_ilv pass. The run took 2 minutes 38 seconds and 4.0 GB.
+The worst setup slack at the endpoints of each unit instance is listed
+below for both runs, with the start point of that path. Cells are those of
+each unit netlist, as mapped by Yosys and after repair_design.
 
-The tree with the registered APB decode of sx_csr, a register copy of each
-control output for its receiving unit and the write-buffer request of
-sx_dat decoded per bank was synthesized again with the scripts of ``make
-synth`` and linked by ``syn/sta_top.sh``, once with the netlists as mapped
-and once with ``--repaired`` on the netlists that ``syn/repair.sh`` wrote
-after repair_design. The worst slack per unit instance is given in the
-following table.
+=============  =========  =======  ========================  =========  ========  ====================
+Instance       Cells,     As       Start point as mapped     Cells,     Repaired  Start point repaired
+               as mapped  mapped                             repaired   (ps)
+                          (ps)
+=============  =========  =======  ========================  =========  ========  ====================
+u_rxc.u_syn    48,143     +207     itr_set of u_rxc.u_itr    49,068     +1,121    inside u_rxc.u_syn
+u_aln_rx       10,671     +303     inside u_aln_rx           10,922     +638      inside u_aln_rx
+u_rxc.u_dat    429,751    +430     inside u_rxc.u_dat        447,584    +639      inside u_rxc.u_dat
+u_rxc.u_itr    363,099    +440     valid flop of u_aln_rx    376,479    +913      inside u_rxc.u_itr
+u_rxc.u_ilv    32,719     +449     valid flop of u_aln_rx    34,054     +1,042    inside u_rxc.u_ilv
+u_csr          3,468      +609     inside u_csr              3,532      +609      inside u_csr
+u_enc          88,372     +748     inside u_enc              91,791     +576      inside u_enc
+u_aln_tx       453        +1,219   input sys_tx_valid        454        +1,219    input sys_tx_valid
+top glue       15                                            15
+total          976,691    +207                               1,013,899  +576
+=============  =========  =======  ========================  =========  ========  ====================
 
-=============  ==========  ===============  ============================  ===============
-Instance       Cells       As mapped (ps)   Start point as mapped         Repaired (ps)
-=============  ==========  ===============  ============================  ===============
-u_rxc.u_dat    427,850     +158             input valid flop of u_dat     +649
-u_rxc.u_syn    48,143      +207             u_rxc.u_itr                   +1,121
-u_aln_rx       10,671      +303             inside u_aln_rx               +638
-u_rxc.u_itr    363,912     +435             u_aln_rx                      +867
-u_rxc.u_ilv    32,719      +474             u_aln_rx                      +1,042
-u_csr          3,468       +609             inside u_csr                  +609
-u_enc          88,372      +748             inside u_enc                  +576
-u_aln_tx       453         +1,219           input sys_tx_valid            +1,219
-top glue       15                           reset synchronizer and ties
-total          975,603     +158                                           +576
-=============  ==========  ===============  ============================  ===============
+No data pin has negative setup slack in either run. As mapped, the worst
+path starts at a flop of u_rxc.u_itr whose output itr_set is driven by an
+INVx1 into 256 unbuffered input pins of u_rxc.u_syn (its syn_set). That
+inverter takes 1,043 ps. The valid output flop of u_aln_rx (aln_rx_valid)
+reaches u_rxc.u_itr at +440 ps and u_rxc.u_ilv at +449 ps. The other worst
+paths lie inside one unit. The worst path of u_rxc.u_dat starts at a flop
+that drives 90 loads.
 
-No data pin has negative setup slack in either run. The penable path and
-the path from a control register into u_aln_rx no longer exist, because the
-APB pins reach only the flops of the decode and every control output leaves
-its own flop without a gate on the synchronized reset. The sx_dat netlist
-is that of the RTL before its input valid was copied per bank group, and
-its worst path starts at that flop, which spends 887 ps on its own
-unbuffered output. After repair_design the unit netlists hold 1,012,203
-cells, and the worst path of the linked design is inside u_enc. The
-repaired figures count no wire capacitance, and the nets between units are
-buffered in neither run. The run as mapped took 5 minutes 20 seconds and
-4.0 GB, the repaired run 3 minutes 3 seconds and 4.1 GB. The sx_dat RTL
-with the copied input valid was synthesized afterwards by ``syn/synth.sh``
-(429,751 cells, +430 ps as mapped). Linked with it and the other netlists
-as mapped, the design keeps +207 ps, at the path from u_rxc.u_itr into
-u_rxc.u_syn. Its repair had not finished when this table was written. A flat synthesis of sx_top
-(``syn/synth.sh sx_top``) under an address-space cap of 9 GiB was stopped
-by hand after 41 minutes at 4.0 GB, in the OPT_EXPR pass that follows the
-fine technology mapping of ``synth``, before the cell mapping by ABC,
-because the shared machine had run out of memory.
+After repair_design every worst path lies inside its unit, except the chip
+input of u_aln_tx, and equals the unit's own repaired figure of section
+6.3 within 0.5 ps. The design worst path is inside u_enc, from a flop to
+the read enables of the sx_enc_par register files. It is 172 ps slower
+than as mapped, because repair_design splits that net into BUFx2 fanout
+buffers to meet its fanout limit of 16, and at zero wire capacitance
+these buffers add more delay than they save.
 
-The linked runs were not repeated on the tree that holds the admission
-change of sx_itr (sx_itr_adm without its time-left checks, sx_itr_sched
-without its time-left output). The unit netlists of sx_csr, sx_aln_rx,
-sx_aln_tx, sx_ilv, sx_syn and sx_enc were synthesized again on this tree
-with ``syn/synth.sh`` and ``syn/repair.sh`` as ``make synth`` runs them,
-and they repeat the figures of the table above. Their times and peaks are
-listed below.
+Both runs were made under ``/usr/bin/time -v`` on the shared machine, and
+each used one core. The run as mapped took 1 min 7 s (66 s CPU) at a peak
+of 4.0 GB, the repaired run 1 min 8 s (67 s CPU) at 4.1 GB.
 
-==========  ==========  ===========  ===========  ==========================
-Unit        Cells       As mapped    Repaired     Synthesis, repair
-==========  ==========  ===========  ===========  ==========================
-sx_csr      3,468       +609 ps      +609 ps      1 min 4 s, 37 s, 0.2 GB
-sx_aln_tx   453         +1,407 ps    +1,407 ps    38 s, 26 s, 0.2 GB
-sx_aln_rx   10,671      +303 ps      +639 ps      2 min 20 s, 1 min 31 s,
-                                                  0.2 GB
-sx_ilv      32,719      +918 ps      +1,042 ps    8 min 20 s, 10 min 29 s,
-                                                  0.4 GB
-sx_syn      48,143      +1,094 ps    +1,121 ps    14 min 38 s, 8 min 41 s,
-                                                  0.4 GB
-sx_enc      88,372      +748 ps      not run      23 min 37 s, 0.6 GB
-==========  ==========  ===========  ===========  ==========================
+6.2 Scope of the figures
+------------------------
 
-The final sx_dat netlist was synthesized again and stopped by hand after
-1 hour 32 minutes at 2.9 GB, in its last ABC pass, and the sx_itr netlist
-with the admission change was started twice and stopped after 25 and 10
-minutes. The first sx_itr run was stopped by mistake together with a run
-on the RTL before the admission change. The second, the sx_dat run and
-the repair of sx_enc were stopped to keep the layouts of section 4 within
-the memory they were given, when the shared machine stood at a load
-average of 25 to 35 and had 4 to 8 GB available. The repair of the final
-sx_dat netlist has therefore still not run, and neither linked run covers
-the admission change.
+The linked runs leave out much of what a layout of the whole design would
+count. Their treatment of each item is listed below.
+
+=========================  ===================================================
+Item                       Treatment in both runs
+=========================  ===================================================
+Corner and check           slow corner (RVT SS Liberty), setup only, no hold
+Clock                      ideal, with no tree, insertion delay or skew
+Cell loads                 input pin capacitance of cells and macros only
+Wire load                  none, because the ASAP7 Liberty defines no wire
+                           load model and no parasitics are read
+Nets between units         unbuffered and unplaced
+Buffers inside a unit      none as mapped, and after repair those of
+                           repair_design with the unit's ports ideal
+Chip pins                  375 ps input and output budgets of ``sx.sdc``, no
+                           drive or load
+Reset                      rst_n checked at the synchronizer flops
+                           (recovery +1,516 ps) and rst_sync_n cut
+=========================  ===================================================
+
+The repaired netlists come from a rough placement of each unit alone, with
+zero input and output delay on its ports and no load beyond them. The
+wire RC of M3 is not characterised for this platform in OpenROAD, so
+repair_design sees zero wire capacitance, and its figures are optimistic.
+Each unit buffers the fanout of its own input ports, but the top-level
+nets that join the units carry no buffer, and the drive of a unit output
+is not sized for the units that it feeds.
+
+In the unit netlists as mapped, net rst_sync_n reaches 16,564
+asynchronous set and reset pins and no data pin. It is cut in both runs,
+because the top-level net is unbuffered. The recovery and removal checks
+of the unit flops are therefore left to the unit layouts, where the flow
+buffers the reset (section 3).
+
+6.3 Unit synthesis runs
+-----------------------
+
+The unit netlists were synthesized by ``syn/synth.sh`` and repaired by
+``syn/repair.sh`` as ``make synth`` runs them, each under
+``/usr/bin/time -v``. Their results are listed below. The slacks are those
+of each unit timed alone with ideal ports. The machine was shared with
+layout runs and up to three units ran at a time, so the wall-clock times
+vary from run to run, and the CPU times are given in parentheses. The peak
+column gives synthesis and repair in that order.
+
+==========  ==================  =========  ========  ===================  ===================  ========
+Unit        Cells, as mapped    As mapped  Repaired  Synthesis            Repair               Peak
+            and repaired        (ps)       (ps)                                                (GB)
+==========  ==================  =========  ========  ===================  ===================  ========
+sx_csr      3,468 / 3,532       +609       +609      9 s (6 s)            6 s (4 s)            0.1, 0.2
+sx_aln_tx   453 / 454           +1,407     +1,407    6 s (4 s)            4 s (2 s)            0.1, 0.2
+sx_aln_rx   10,671 / 10,922     +303       +639      14 s (10 s)          11 s (6 s)           0.2, 0.2
+sx_ilv      32,719 / 34,054     +918       +1,042    38 s (35 s)          23 s (23 s)          0.3, 0.4
+sx_syn      48,143 / 49,068     +1,094     +1,121    35 s (37 s)          26 s (26 s)          0.3, 0.4
+sx_enc      88,372 / 91,791     +748       +576      10 min 0 s (143 s)   4 min 47 s (79 s)    0.6, 0.7
+sx_itr      363,099 / 376,479   +669       +913      34 min 3 s (864 s)   4 min 16 s (242 s)   2.0, 2.0
+sx_dat      429,751 / 447,584   +430       +639      33 min 1 s (698 s)   11 min 18 s (455 s)  2.4, 2.5
+==========  ==================  =========  ========  ===================  ===================  ========
+
+The flat synthesis of sx_top (``syn/synth.sh sx_top``) was not tried again
+on this tree. Two earlier attempts under an address-space cap of 9 GiB
+were stopped by hand before cell mapping. The first ran 41 minutes to
+4.0 GB and stopped in the OPT_EXPR pass after fine technology mapping, when
+the shared machine had run out of memory. The second, on the tree with the
+admission change, ran 44 minutes to 2.9 GB and stopped in the OPT pass
+after MEMORY_MAP, to free memory for test runs (section 8).
+
+6.4 Earlier trees
+-----------------
+
+On the netlists of release 1.0 the linked design missed timing by −815 ps,
+from penable through the unregistered APB decode of sx_csr, and by −437 ps
+from a control register of sx_csr into u_aln_rx. The registered APB decode
+and a register copy of each control output for its receiving unit removed
+both paths. The tree after that change, before the admission change of
+sx_itr and the sx_dat input valid copies, reached +158 ps as mapped (at
+the sx_dat input valid flop) and +576 ps after repair_design.
 
 7 Line interface synthesis
 ==========================
