@@ -83,10 +83,11 @@ perl -0pi -e 's/(\n  sx_\w+) #\(.*?\n  \)/$1/gs' "$out/top.v"
 # -----------------------------------------------------------------------------
 # Linked timing at the slow corner
 # -----------------------------------------------------------------------------
-# The unit SDC sets the clock, the port budgets at the chip pins and the
-# false path from rst_n. The synchronized reset (net rst_sync_n) is cut as
-# well, because it is unbuffered here and feeds only asynchronous reset pins
-# and pready, which is the reset passed through sx_csr.
+# The unit SDC sets the clock and the port budgets at the chip pins, and
+# rst_n is timed into the synchronizer like any input. The synchronized
+# reset (net rst_sync_n) is cut, because it is unbuffered here and feeds
+# only asynchronous reset pins, whose recovery and removal the unit layouts
+# check.
 {
   for lib in "${libs[@]}" "${macro_libs[@]}"; do echo "read_liberty $lib"; done
   for unit in $units; do echo "read_verilog $syn/$unit/$netlist"; done
