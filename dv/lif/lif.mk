@@ -109,14 +109,22 @@ LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_RSTPHASE) lif-rst-tx-phase $(L
 
 .PHONY: $(LIF_TESTS)
 
+# A run at another seed adds +verilator+seed after LIF_RUN_ARGS, which
+# overrides seed 11, and keeps its log under seeds/<seed>
+LIF_SEED       ?=
+LIF_SEED_DIR   := $(LIF_BUILD)/seeds
+LIF_LOG_DIR     = $(if $(LIF_SEED),$(LIF_SEED_DIR)/$(LIF_SEED),$(LIF_BUILD)/logs)
+LIF_SEED_ARG    = $(if $(LIF_SEED),+verilator+seed+$(LIF_SEED))
+LIF_SEED_TAG    = $(if $(LIF_SEED), seed $(LIF_SEED))
+
 # Run one test: $(1) name, $(2) binary, $(3) plusargs
 define lif_run
-	@mkdir -p $(LIF_BUILD)/logs
-	@start=$$(date +%s); $(2) $(LIF_RUN_ARGS) $(3) > $(LIF_BUILD)/logs/$(1).log 2>&1; rc=$$?; \
+	@mkdir -p $(LIF_LOG_DIR)
+	@start=$$(date +%s); $(2) $(LIF_RUN_ARGS) $(3) $(LIF_SEED_ARG) > $(LIF_LOG_DIR)/$(1).log 2>&1; rc=$$?; \
 	  end=$$(date +%s); \
-	  if [ $$rc -eq 0 ]; then echo "$(1): passed ($$((end - start)) s) `tail -n 1 $(LIF_BUILD)/logs/$(1).log`"; \
-	  else echo "$(1): FAILED ($$((end - start)) s, exit $$rc) `tail -n 1 $(LIF_BUILD)/logs/$(1).log`"; \
-	       grep -m 5 '^FAIL' $(LIF_BUILD)/logs/$(1).log; fi; exit $$rc
+	  if [ $$rc -eq 0 ]; then echo "$(1)$(LIF_SEED_TAG): passed ($$((end - start)) s) `tail -n 1 $(LIF_LOG_DIR)/$(1).log`"; \
+	  else echo "$(1)$(LIF_SEED_TAG): FAILED ($$((end - start)) s, exit $$rc) `tail -n 1 $(LIF_LOG_DIR)/$(1).log`"; \
+	       grep -m 5 '^FAIL' $(LIF_LOG_DIR)/$(1).log; fi; exit $$rc
 endef
 
 lif-model: $(LIF_CLI)
@@ -223,6 +231,30 @@ lif-tests:
 test-lif: lif-build
 	@mkdir -p $(LIF_BUILD)
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory lif-tests
+
+# -----------------------------------------------------------------------------
+# Tests at more seeds, outside CI
+# -----------------------------------------------------------------------------
+# Every test but lif-model runs once per seed of LIF_SEEDS on the benches
+# already built, LIF_JOBS runs at a time, with its log in seeds/<seed>.
+LIF_SEEDS      ?= 1 2 3 4 5
+LIF_SEED_TESTS := $(filter-out lif-model,$(LIF_TESTS))
+
+.PHONY: lif-seeds
+
+lif-seeds:
+	@for bench in $(LIF_TB) $(LIF_LOOP); do \
+	  if [ ! -x $$bench ]; then echo "lif-seeds: $$bench is not built (make lif-build)"; exit 1; fi; \
+	done
+	@mkdir -p $(LIF_SEED_DIR)
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k -j $(LIF_JOBS) --no-print-directory \
+	  $(addprefix lif-seed-,$(LIF_SEEDS)) > $(LIF_SEED_DIR)/lif-seeds.log 2>&1; rc=$$?; \
+	  cat $(LIF_SEED_DIR)/lif-seeds.log; \
+	  echo "lif-seeds: `grep -c ': passed' $(LIF_SEED_DIR)/lif-seeds.log` runs passed, `grep -c ': FAILED' $(LIF_SEED_DIR)/lif-seeds.log` failed, seeds $(LIF_SEEDS)"; \
+	  exit $$rc
+
+lif-seed-%:
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory LIF_SEED=$* $(LIF_SEED_TESTS)
 
 # -----------------------------------------------------------------------------
 # Bench build alone, for the coverage and mutant runs
