@@ -25,6 +25,7 @@ LIF_C          := $(abspath $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_
                   $(LIF_ROOT)/dv/tb/sx_tb_exit.cpp)
 LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_pkg.sv \
                   $(LIF_DIR)/tb/sx_lif_tb_pkg.sv
+LIF_POWERUP    := $(LIF_DIR)/tb/sx_lif_tb_powerup.sv
 LIF_TB_DEPS    := $(LIF_PKGS) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
 
 # C++ levels of the top-level benches: run-once code at -O0, the rest at -O1
@@ -69,13 +70,13 @@ $(LIF_CLI): $(wildcard $(LIF_DIR)/model/*.[ch])
 $(LIF_TB): $(LIF_TB_DEPS) $(LIF_RTL) $(LIF_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f
 	@mkdir -p $(dir $@)
 	verilator $(LIF_VFLAGS) --top-module sx_lif_tb -Mdir $(dir $@) -o Vsx_lif_tb \
-	  $(LIF_PKGS) $(LIF_CHK) $(LIF_DIR)/tb/sx_lif_tb.sv $(LIF_RTL) $(LIF_RAMS) $(LIF_C) \
+	  $(LIF_PKGS) $(LIF_CHK) $(LIF_POWERUP) $(LIF_DIR)/tb/sx_lif_tb.sv $(LIF_RTL) $(LIF_RAMS) $(LIF_C) \
 	  > $(dir $@)build.log 2>&1 || (tail -n 40 $(dir $@)build.log; exit 1)
 
 $(LIF_LOOP): $(LIF_TB_DEPS) $(LIF_TOP_RTL) $(LIF_CHK) $(LIF_TOP_CHK) $(LIF_ROOT)/rtl/sx_lif_top.f
 	@mkdir -p $(dir $@)
 	verilator $(LIF_VFLAGS) --top-module sx_lif_loop_tb -Mdir $(dir $@) -o Vsx_lif_loop_tb \
-	  $(LIF_PKGS) $(LIF_TOP_CHK) $(LIF_CHK) $(LIF_DIR)/tb/sx_lif_loop_tb.sv $(LIF_TOP_RTL) \
+	  $(LIF_PKGS) $(LIF_TOP_CHK) $(LIF_CHK) $(LIF_POWERUP) $(LIF_DIR)/tb/sx_lif_loop_tb.sv $(LIF_TOP_RTL) \
 	  $(LIF_RAMS) $(LIF_C) > $(dir $@)build.log 2>&1 || (tail -n 40 $(dir $@)build.log; exit 1)
 
 # The two benches build one after the other, so that their compilers never

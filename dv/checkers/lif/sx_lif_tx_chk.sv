@@ -57,9 +57,8 @@ module sx_lif_tx_chk (
 
   assign outstanding = int'(lane_cycles - requests);
 
-  // From the second edge on, as a_outputs_low_in_reset of sx_csr_chk
   a_req_in_reset :
-  assert property (@(posedge clk) (1'b1 ##1 !txq_core_rst_n) |-> !tx_req)
+  assert property (@(posedge clk) !txq_core_rst_n |-> !tx_req)
   else $error("a_req_in_reset: tx_req during the reset of the FIFO core side");
 
   a_req_not_ahead :
@@ -127,10 +126,8 @@ module sx_lif_tx_chk (
   // Lane fill
   // ===========================================================================
 
-  // Checked from the second edge in reset. A reset that is low from time zero
-  // reaches the flops only at their first edge in simulation.
   a_fill_in_reset :
-  assert property (@(posedge tx_lane_clk) !tx_lane_rst_n |=> !tx_lane_rst_n |-> tx_lane_data == FILL_ENTRY)
+  assert property (@(posedge tx_lane_clk) !tx_lane_rst_n |-> tx_lane_data == FILL_ENTRY)
   else $error("a_fill_in_reset: lane data not fill in reset");
 
   a_fill_unless_read :

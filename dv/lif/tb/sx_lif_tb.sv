@@ -166,12 +166,11 @@ module sx_lif_tb;
     end
     ctrl_edge = ctrl_q;
 
-    // Quiet while in reset. tx_req is held from the second edge on, because
-    // from random state a reset that starts low gives its flop no falling
-    // edge, and the first clk edge samples it before clearing it.
+    // Quiet while in reset. On the netlist, where no power-up module is
+    // bound, the first clk edge still samples tx_req before its reset.
     if (!active) begin
       if (psel && penable && pready) pready_in_reset++;
-      if (tx_req && cycle > 1) req_in_reset++;
+      if (tx_req && (powerup_bound || cycle > 1)) req_in_reset++;
     end
 
     // Transmit words taken at this edge
