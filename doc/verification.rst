@@ -772,14 +772,44 @@ separate Python version of the decoding rule. The model's counters are
 compared with the design's at the end of each test only, because the
 model adds them when a superframe is decided.
 
-Each line interface test runs one seed. The counter update edge of the
-line interface registers and the exact overflow count are not checked. A
-reset input that starts low gives no falling edge in simulation, so a flop
-shows its random initial value until the first clk edge, and the reset
-checks of both tops start at the second edge. With other seeds than the
-named ones, a_ready_low_in_reset of the line interface was seen to fail
-on that first edge (seeds 1, 2, 4 and 5). The clock-edge checker
-sx_lif_edge_chk cannot flag a change that falls exactly on a clk edge.
+In CI each line interface test runs at Verilator seed 11. ``make
+lif-seeds`` runs the 77 tests other than lif-model at each seed of
+LIF_SEEDS (1 to 5 by default) on the benches already built, outside CI. On
+this tree it passed 385 of 385 runs at seeds 1 to 5 in 7 min 34 s of wall
+time on 2 cores (905 s of CPU time), and 462 of 462 at seeds 6 to 11 in
+8 min 23 s (1,004 s of CPU time). The counter update edge of the line
+interface registers and the exact overflow count are not checked. The
+clock-edge checker sx_lif_edge_chk cannot flag a change that falls exactly
+on a clk edge.
+
+In two-state simulation a reset synchronizer flop that starts at 0 never
+falls when the reset input does, so the flops that it resets
+asynchronously show their random values at the first clk edge. Driving
+rst_n and the lane resets high at time zero and low at 100 ps does not
+change this. Both line interface benches therefore bind a power-up module
+that holds every sx_rst_sync output and the core-side reset of the
+transmit FIFO high for the first picosecond (line interface bench README,
+section 1), and the line interface reset checks hold from the first edge
+of a reset, as the interface specification gives them. Before it, 305 of
+the 385 runs failed, each only at the first clk edge (6,037.5 ps), on the
+checks of the first three rows below. The last two rows are the checks
+that had started at the second edge, run from the first edge in the 74
+runs of the sx_lif_top bench at seeds 1 to 5 and 11.
+
+=============================================  ===================  ===============
+Check at the first edge                        Bench                Seeds failing
+=============================================  ===================  ===============
+a_ready_low_in_reset                           sx_lif_top           1, 2, 4, 5
+a_ready_low_in_reset                           sx_top loop          2, 3
+a_reset_quiet, a_pre_active_quiet of sx_top    sx_top loop          2, 5
+a_req_in_reset and tx_req in the core reset    sx_lif_top           4, 11
+a_fill_in_reset, first tx_lane_clk edge        sx_lif_top           2, 11
+=============================================  ===================  ===============
+
+The netlist bench of ``gate-lif-sim`` binds no power-up module and counts
+tx_req from the second edge, and a_outputs_low_in_reset of sx_csr_chk and
+a_apb_quiet_before_active of sx_top_chk still start at the second edge,
+because the sx_top benches that share them bind no such module.
 
 An exact FAS emulated in the payload of a lane during its search can delay
 alignment by one marker period (12.01 frames measured by ``lif-fas-emul``,
