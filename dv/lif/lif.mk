@@ -25,8 +25,8 @@ LIF_C          := $(abspath $(LIF_DIR)/model/sx_lif_model.c $(LIF_DIR)/model/sx_
                   $(LIF_ROOT)/dv/tb/sx_tb_exit.cpp)
 LIF_PKGS       := $(LIF_ROOT)/dv/tb/sx_tb_pkg.sv $(LIF_DIR)/model/sx_lif_model_pkg.sv \
                   $(LIF_DIR)/tb/sx_lif_tb_pkg.sv
-LIF_POWERUP    := $(LIF_DIR)/tb/sx_lif_tb_powerup.sv
-LIF_TB_DEPS    := $(LIF_PKGS) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
+LIF_POWERUP    := $(LIF_ROOT)/dv/tb/sx_tb_powerup.sv $(LIF_DIR)/tb/sx_lif_tb_powerup.sv
+LIF_TB_DEPS    := $(LIF_PKGS) $(LIF_POWERUP) $(wildcard $(LIF_DIR)/tb/*.sv*) $(wildcard $(LIF_DIR)/model/*.[ch])
 
 # C++ levels of the top-level benches: run-once code at -O0, the rest at -O1
 LIF_VFLAGS     := --binary --timing --assert -O3 --x-assign unique --x-initial unique \

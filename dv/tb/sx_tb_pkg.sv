@@ -44,6 +44,9 @@ package sx_tb_pkg;
   localparam int TB_REF_RING  = 16384;
   localparam int TB_SF_KEY    = 2048;
 
+  // Set by the power-up module, which the netlist benches cannot bind
+  bit powerup_bound = 1'b0;
+
   localparam int PAT_FULL     = 0;
   localparam int PAT_NOMINAL  = 1;
   localparam int PAT_MAXGAP   = 2;

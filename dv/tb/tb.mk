@@ -52,7 +52,11 @@ endef
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-TB_TOP_SRC := $(TB_PKG) $(TB_CHECKERS) $(TB_DIR)/sx_top_tb.sv $(TB_RTL) $(TB_RAM_MODELS)
+# The power-up module goes last, so that its timescale reaches no other file.
+# sx_rxc has no reset synchronizer, and the netlist build of gate-sim cannot
+# bind it.
+TB_POWERUP := $(TB_DIR)/sx_tb_powerup.sv
+TB_TOP_SRC := $(TB_PKG) $(TB_CHECKERS) $(TB_DIR)/sx_top_tb.sv $(TB_RTL) $(TB_RAM_MODELS) $(TB_POWERUP)
 TB_RXC_SRC := $(TB_PKG) $(TB_RXC_CHK) $(TB_DIR)/sx_rxc_tb.sv $(TB_RTL) $(TB_RAM_MODELS)
 
 $(TB_BUILD)/top_i%/Vsx_top_tb: $(TB_TOP_SRC) $(TB_C) $(TB_MODEL_SRC)

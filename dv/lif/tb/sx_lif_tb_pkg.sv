@@ -25,9 +25,6 @@ package sx_lif_tb_pkg;
   // Phases of the reset tests across one clk period
   localparam int  RESET_PHASES = 12;
 
-  // Set by the power-up module, which the netlist bench cannot bind
-  bit powerup_bound = 1'b0;
-
   localparam bit [11:0] A_ID          = 12'h000;
   localparam bit [11:0] A_CTRL        = 12'h004;
   localparam bit [11:0] A_STATUS      = 12'h008;
