@@ -66,15 +66,12 @@ module sx_csr_chk #(
   // Reset and alarms
   // ---------------------------------------------------------------------------
 
-  // From the second edge on. In simulation from random state, a reset
-  // synchronizer that starts low gives its flops no falling edge, so they
-  // are cleared only by the first clock edge, which samples them before.
   a_outputs_low_in_reset :
-  assert property (@(posedge clk) (1'b1 ##1 !rst_n) |-> (!pready && !pslverr && prdata == 32'd0));
+  assert property (@(posedge clk) !rst_n |-> (!pready && !pslverr && prdata == 32'd0));
 
   // Unit copies of CTRL and LOF_FRAMES
   a_copies_equal :
-  assert property (@(posedge clk) (1'b1 ##1 1'b1) |->
+  assert property (@(posedge clk)
       ({csr_rx_bypass, csr_tx_fec_en} == csr_ctrl_q) && (csr_lof_frames == csr_lof_frames_q));
 
   a_alarm_set_wins :

@@ -125,9 +125,18 @@ module sx_top_chk #(
   // ---------------------------------------------------------------------------
   // One wait state, so a transfer completes at the second edge of its access
   // phase, and none completes before the end of reset.
-  // Both from the second edge on, as a_outputs_low_in_reset of sx_csr_chk
+  // The netlist bench of gate-sim binds no power-up module, so its reset
+  // synchronizer output may start low without a falling edge. There pready
+  // and pslverr are checked from the second edge.
+  logic edge_seen = 1'b0;
+  logic from_first;
+
+  always_ff @(posedge clk) edge_seen <= 1'b1;
+
+  assign from_first = sx_tb_pkg::powerup_bound || edge_seen;
+
   a_apb_quiet_before_active :
-  assert property (@(posedge clk) (1'b1 ##1 !active) |-> !pready && !pslverr);
+  assert property (@(posedge clk) from_first && !active |-> !pready && !pslverr);
 
   a_apb_wait_first :
   assert property (@(posedge clk) disable iff (!active) access && !$past(access) |-> !pready);
@@ -136,7 +145,7 @@ module sx_top_chk #(
   assert property (@(posedge clk) disable iff (!active) access && !pready |=> pready);
 
   a_apb_ready_in_access :
-  assert property (@(posedge clk) (1'b1 ##1 pready) |-> access);
+  assert property (@(posedge clk) from_first && pready |-> access);
 
   a_apb_error_unmapped :
   assert property (@(posedge clk) disable iff (!active)
