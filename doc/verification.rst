@@ -786,12 +786,13 @@ In two-state simulation a reset synchronizer flop that starts at 0 never
 falls when the reset input does, so the flops that it resets
 asynchronously show their random values at the first clk edge. Driving
 rst_n and the lane resets high at time zero and low at 100 ps does not
-change this. Both line interface benches therefore bind a power-up module
-that holds every sx_rst_sync output and the core-side reset of the
-transmit FIFO high for the first picosecond (line interface bench README,
-section 1), and the line interface reset checks hold from the first edge
-of a reset, as the interface specification gives them. Before it, 305 of
-the 385 runs failed, each only at the first clk edge (6,037.5 ps), on the
+change this. The sx_top bench and both line interface benches therefore
+bind a power-up module that holds every sx_rst_sync output high for the
+first picosecond, and the line interface benches bind a second one for the
+core-side reset of the transmit FIFO (line interface bench README, section
+1). The reset checks of both tops hold from the first edge of a reset, as
+the interface specification gives them. Before it, 305 of the 385 line
+interface runs failed, each only at the first clk edge (6,037.5 ps), on the
 checks of the first three rows below. The last two rows are the checks
 that had started at the second edge, run from the first edge in the 74
 runs of the sx_lif_top bench at seeds 1 to 5 and 11.
@@ -806,10 +807,43 @@ a_req_in_reset and tx_req in the core reset    sx_lif_top           4, 11
 a_fill_in_reset, first tx_lane_clk edge        sx_lif_top           2, 11
 =============================================  ===================  ===============
 
-The netlist bench of ``gate-lif-sim`` binds no power-up module and counts
-tx_req from the second edge, and a_outputs_low_in_reset of sx_csr_chk and
-a_apb_quiet_before_active of sx_top_chk still start at the second edge,
-because the sx_top benches that share them bind no such module.
+In the sx_top bench the module lets four checks start at the first edge
+that had started at the second: a_outputs_low_in_reset and a_copies_equal
+of sx_csr_chk, and a_apb_quiet_before_active and a_apb_ready_in_access of
+sx_top_chk. ``tb-top-reset`` passed at Verilator seeds 1 to 20 with the
+module. The same bench built without it failed at the first clk edge
+(1 ns) at seeds 6, 8, 13, 15 and 17 to 20, as the table below gives. Each
+of those runs also failed a check that had always started at the first
+edge. The tree before this change was not run at these seeds. Seed 7 of CI
+passes either way.
+
+=========================================================  ================
+Check failing at the first edge, bench without the module  Seeds
+=========================================================  ================
+a_copies_equal                                             6, 8, 13, 15,
+                                                           17 to 20
+a_reset_quiet, a_pre_active_quiet and the bench count of   6, 13, 15,
+the outputs in reset                                       17 to 20
+a_outputs_low_in_reset                                     8, 18 to 20
+a_slverr_only_with_ready, a_apb_error_with_ready           8, 18, 20
+=========================================================  ================
+
+sx_rxc has no reset synchronizer, and its bench drops rst_n at 0.5 ns,
+so the receive-core bench binds no module. ``tb-rxc-reset`` passed at
+seeds 1 to 5.
+
+The netlist benches of ``gate-sim`` and ``gate-lif-sim`` cannot bind the
+module. In ``gate-sim`` a_apb_quiet_before_active and
+a_apb_ready_in_access start at the second edge, because the flag
+powerup_bound of the bench package stays low, and ``gate-lif-sim`` counts
+tx_req from the second edge. ``gate-sim`` has not been run with this
+change. The sx_csr unit bench binds no module either and runs from zero
+initial state in ``test-csr``, where both checks of sx_csr_chk hold from
+the first edge. Its own count of the outputs in reset starts at the second
+edge of each reset. From random initial state, which CI does not use, that
+bench fails at its first edge at seeds 1, 2, 4 and 5 on
+a_outputs_low_in_reset and a_copies_equal, and at seed 1 also on
+a_slverr_only_with_ready, which has always started at the first edge.
 
 An exact FAS emulated in the payload of a lane during its search can delay
 alignment by one marker period (12.01 frames measured by ``lif-fas-emul``,

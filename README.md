@@ -180,7 +180,7 @@ Each item is an open gap with its reason; the section named holds the detail.
 11. m14 is proved equivalent at DEC_ENGINES 4 only, the size eqy handles (mutant datasheet, section 6).
 12. Parameter corners run 6 superframes and targets 3 and 4 only ITERATIONS 4, for run time (verification and sign-off, section 8.3).
 13. `test-code` runs galois on 10 patterns per set and counters are compared at test end, because of run time and the model's decision point (verification and sign-off, section 8.3).
-14. Line interface tests run one Verilator seed in CI, and other seeds only through `make lif-seeds`, and two sx_top reset checks start at the second clk edge (verification and sign-off, section 8.3).
+14. Line interface tests run one Verilator seed in CI, and other seeds only through `make lif-seeds`, and the netlist benches start the reset checks of tx_req and of the sx_top APB response at the second clk edge (verification and sign-off, section 8.3).
 15. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 16. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
 17. CI on 2 cores exceeds its aim, and proof and mutant wall-clock limits can be reached by load alone (verification and sign-off, sections 2.3 and 8.4).
