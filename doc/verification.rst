@@ -230,221 +230,90 @@ below.
 
 ``make ci`` is meant to finish within 25 minutes on an idle machine with 8
 cores and within 100 minutes on 2 cores, under the CI limit of 120
-minutes. From a clean clone with an empty HOME, ``.ci/run`` took 1,590 s
-(26 minutes 30 seconds) on 8 cores of an otherwise idle machine, every
-step passing, on the tree before the compiler cache, the order of section
-2 and the C++ levels of section 2.1. That time has not been measured again.
+minutes. Each whole run below was made by ``.ci/run`` from a clean clone
+with an empty HOME and an empty compiler cache, and passed every step.
+For the 8-core run the layouts and simulations of other trees were
+stopped (SIGSTOP) and resumed after it, so no other job used a core,
+though they kept 12 GB of memory.
 
-The same ``.ci/run`` on that tree was run on 2 cores (``taskset -c 0,1``)
-of the shared machine. It passed every step in 9,180 s (2 hours 33 minutes)
-with 15,181 s of user and 556 s of system CPU time, and its largest process
-reached 3.6 GB, so the tree before these changes exceeds the CI limit of
-120 minutes on 2 cores. Its make started the coverage runs, the last step
-of its first pass, at 1,558 s, started the build of ``test-bdc`` at 2,065 s
-and the mutant runner at 4,411 s. The mutant runner ended at 7,661 s and
-the coverage runs at 9,167 s, one test or row at a time. Each top-level
-coverage test took 133 to 388 s and each mutant row 32 to 214 s.
-
-``.ci/run`` on this tree was run with 2 jobs (OMP_NUM_THREADS=2, so that
-nproc gives 2) on cores 2 to 7 of the shared machine, at a load average of
-17 to 33. The mutant runner started after about 1,650 s. The run was
-stopped at 4,476 s, before the end, with 19 of its 28 live mutant rows
-killed or proved equivalent and the two top-level builds and 3 unit tests
-of coverage done, so no whole-run figure exists for the tree after these
-changes. The CPU times of the steps it finished are listed below against a
-run of the tree before the changes (``SX_JOBS=2 make -j2 ci`` on cores 2 to
-7 at a load average of 12 to 23, stopped after the unit tests). The jobs
-whose work did not change (``lint-sx_top``, ``elab-sx_top`` and
-``test-ilvsyn``) took 1.34 to 1.40 times as much CPU time in the second
-run, because of the higher load.
-
-.. list-table:: CPU time of the steps of make ci with 2 jobs (s)
+.. list-table:: Whole runs of .ci/run on this tree
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 18 16 16 16
+
+   * - Cores
+     - Wall clock
+     - User CPU (s)
+     - System CPU (s)
+     - Largest process
+   * - 8 (whole machine), every other job stopped
+     - 19 min 16 s
+     - 7,395
+     - 407
+     - 2.3 GB
+   * - 4 (``taskset -c 0-3``), layouts and synthesis on the other 4
+     - 29 min 21 s
+     - 6,007
+     - 255
+     - 2.6 GB
+   * - 2 (``taskset -c 0,1``), layouts and helpers on the other 6
+     - 54 min 9 s
+     - 6,194
+     - 243
+     - 3.6 GB
+
+The 4-core run was made with a shell wrapper on make that logged the wall
+and CPU time of every recipe. Its steps are listed below, each from the
+start of the run. The CPU times include the builds that a step made for
+itself and its share of the compiler cache.
+
+.. list-table:: Steps of the 4-core run
+   :header-rows: 1
+   :widths: 46 18 18 18
 
    * - Step
-     - Before
-     - After
-     - After / 1.38
-   * - ``lint``
-     - 31.2
-     - 44.0
-     - 31.9
-   * - ``elab``
-     - 70.3
-     - 95.2
-     - 69.0
-   * - ``test-ilvsyn``
-     - 136.6
-     - 189.1
-     - 137.0
-   * - ``test-itr``
-     - 334.9
-     - 386.9
-     - 280.4
-   * - ``test-dat``, builds and lint
-     - 234.1
-     - 218.7
-     - 158.5
-   * - ``test-enc``
-     - 135.5
-     - 104.9
-     - 76.0
-   * - ``build-aln``
-     - 67.2
-     - 43.7
-     - 31.7
-   * - ``build-csr``
-     - 84.7
-     - 63.3
-     - 45.9
-
-The mutant rows ran one at a time in both 2-core runs. Their wall-clock
-times are listed below. The eqy proof of m14 compiles nothing and took
-2.5 times as long in the second run, which gives the load difference.
-m11 ran beside the runs without a mutant and is left out.
-
-.. list-table:: Wall-clock time of the mutant rows on 2 cores (s)
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Rows
-     - Before, ``.ci/run`` on cores 0 and 1
-     - After, 2 jobs on cores 2 to 7
-   * - m14 (eqy)
-     - 120
-     - 303
-   * - m01 to m04 (``test-bdc``)
-     - 32 to 38
-     - 23 to 28
-   * - m05, m06, m07, m10 (``test-ilvsyn-syn``)
-     - 98 to 105
-     - 83 to 92
-   * - m15, m33, m34 (``test-itr-pair44``)
-     - 135 to 186
-     - 69 to 147
-   * - m17, m18, m35, m36 (``test-dat-unit``)
-     - 168 to 214
-     - 190 to 367
-   * - m20, m21 (``test-enc``)
-     - 114 to 124
-     - 156 to 181
-
-A clean ``.ci/run`` of this tree (with the coverage benches at -O1) was
-run on the shared machine with 6 jobs, first on cores 2 to 7 beside
-layouts and a 2-core run, then on all 8 cores. It passed lint (145 s),
-elab (280 s), the decoder proofs (1,418 s, one at a time), the line
-interface proofs (1,634 s), the decoder mutant table (2,190 s), every
-test of ``test-lif`` (2,387 s), the line interface mutant table (2,558 s)
-and the 33 top-level and receive-core tests, each time counted from the
-start of the run. Its coverage step was still compiling the instrumented
-benches after an hour, and the run was stopped there. A 2-core run of
-this tree (``taskset -c 0,1``) had passed lint, elab, the unit tests and
-the decoder mutant table when it was stopped at 3,737 s to free the cores.
-``make coverage`` alone, with the benches at -O0 again, then passed on
-this tree in 34 min 20 s on 5 shared cores. No whole run of this tree has
-been timed.
-
-The largest cost left is the top-level coverage tests. The loop test took
-195.6 s of CPU time on the instrumented -O0 build of ``make coverage``
-against 13.7 s on the -O1 build of ``make test``. The aligner bench built
-for coverage took 61.2 s to compile and 19.8 s to run at -O0, and 87.7 s
-and 3.0 s at -O1, and both runs wrote the same coverage data. The coverage
-benches were therefore built at -O1 (SX_COV_OPT in the Makefile) for one
-whole run, in which the run-once file of the instrumented sx_bdc bench
-(``Vsx_bdc_tb___024root__9__Slow.cpp``) was still compiling after 44
-minutes, with two files of the receive-core bench past 25 minutes. The
-coverage benches are built at -O0 again.
-
-The runs below shared the machine with layouts, synthesis and the builds of other
-trees, at a load average of 27 to 53 on 8 cores, and none of them
-completed every step. The previous flow, with four compile jobs per build, eight
-builds at a time and the proofs, coverage and mutants one after the other,
-took 37 minutes on an idle machine with 8 cores.
-
-The wall-clock times of the steps that finished are listed below. The
-first column is ``nice make -j8 ci`` with the previous Makefile and the
-job counts of the previous ``.ci/run``, started at a load average of 4.4
-that rose to about 30. The second column is ``SX_JOBS=8 nice make -j8 ci``
-on a clean clone of this flow, started at a load average of 29. Each row
-names the make target it measured.
-
-.. list-table:: Step times of make ci on the shared machine (s)
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Step
-     - Previous flow
-     - This flow
-   * - ``lint``
-     - 75
-     - 251
-   * - ``elab``
-     - 160
-     - 388
-   * - ``test-ilvsyn``
-     - 184
-     - 591
-   * - ``test-itr``
-     - 298
-     - 908
-   * - ``test-enc``
-     - 153
-     - 701
-   * - ``test-dat`` (sx_dat bench build and run)
-     - 497
-     - 1,183
-   * - ``sx_rxc_tb`` build
-     - 1,858
-     - 2,725
-   * - ``sx_top_tb`` build, DEC_ENGINES 4 and 8
-     - 2,203 and 2,524
-     - 2,670 and 2,834
-   * - one ``tb-rxc-*`` or ``tb-top-*`` test
-     - 42 to 128
-     - 65 to 165
-   * - ``tb-test`` (the 33 tests of both benches)
-     - 2,540
-     - 3,382, every test passed
-   * - ``test`` (every test)
-     - 2,750
-     - not finished, see below
-   * - ``formal``
-     - 453, one proof at a time, 13 passed
-     - 305, eight at a time, 11 passed and 2 stopped at their 300 s limit
+     - Start (s)
+     - End (s)
+     - CPU (s)
+   * - ``lint-sx_top``, ``elab-sx_top``
+     - 0
+     - 32
+     - 46
+   * - ``formal`` (decoder), then ``formal-lif``
+     - 61
+     - 451
+     - 267
+   * - ``ci-mutants`` (the unit tests the runner reuses, both tables)
+     - 1
+     - 1,176
+     - 1,513
+   * - ``tb-test`` (33 top-level and receive-core tests and their three
+       builds)
+     - 238
+     - 1,388
+     - 1,094
+   * - ``test-lif`` (two bench builds and 77 tests)
+     - 575
+     - 1,232
+     - 506
    * - ``coverage``
-     - stopped after 2 of 26 tests
-     - stopped after 2 of 26 tests
-   * - ``mutants``
-     - not reached
-     - not started, see below
+     - 3
+     - 1,752
+     - 2,781
 
-In the previous flow the top-level benches took most of the time. Each was
-split into four C++ groups at -O2, and the largest group alone compiled
-for about 20 minutes on the loaded machine. Verilating ``sx_top_tb`` takes
-52.7 s of CPU time at Verilator -O3 and 50.3 s at -O1, so the Verilator
-level was kept. Compiling its C++ in four groups took 323 s of CPU time at
--O1 with the run-once code at -O0.
+``coverage`` is the longest chain, because it builds its own instrumented
+copy of every bench at -O0 and runs the unit tests, 17 top-level tests and
+19 line interface tests on them. The loop test took 195.6 s of CPU time
+on the instrumented build against 13.7 s on the -O1 build of ``make
+test``. The coverage benches were built at -O1 once, and the run-once
+file of the instrumented sx_bdc bench (``Vsx_bdc_tb___024root__9__Slow.cpp``)
+was still compiling after 44 minutes, so they stay at -O0. The compiler
+cache serves 60 % of all compiles of a run: the coverage copies and the
+mutant copies reuse the objects of the working tree, and a decoder mutant
+row spends 3 to 65 s of CPU time on its build.
 
-The step times of this flow are longer because every step ran at once on
-a machine that was already loaded, and the free memory fell to 0.5 GB. Two
-proofs reached their wall-clock limit of 300 s under that load, so the
-proofs now run a quarter of SX_JOBS at a time. A run of ``make formal``
-alone at two proofs at a time, at a load average of 31 to 35, passed 12 of
-13 in 569 s (103 s of CPU time), and sx_dat_fq again stopped at 304 s.
-After ``formal`` failed, make started no new step, so the runs of
-``test-aln``, ``test-csr``, ``test-bdc``, ``test-xchk`` and
-``test-enc-late`` and the mutant runner never began, and coverage was
-stopped to free memory. That run took 64 min with 2,561 s of user and 499 s
-of system CPU time, and its largest process reached 1.4 GB. The mutant
-rows of section 2.2 were then run by ``scripts/run_mutants.sh`` in the same
-clone.
-
-The 2-core run, ``SX_JOBS=2 taskset -c 0,1 nice make -j2 ci`` on a clean
-clone, was stopped after 37 minutes at a load average of 30 to 50. By then
-``lint`` (251 s), ``elab`` (388 s), ``test-tables`` (163 s),
-``test-bdc-smoke`` (367 s) and ``test-ilvsyn`` (1,102 s) had passed. No
-figure for the whole run can be derived from that part.
+The tree before the compiler cache and the step order of section 2 took
+26 minutes 30 seconds on 8 idle cores and 2 hours 33 minutes on 2 cores
+(15,181 s of user CPU time), over the CI limit.
 
 3 Unit and top-level checks
 ===========================
