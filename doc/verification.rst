@@ -234,7 +234,9 @@ minutes. Each whole run below was made by ``.ci/run`` from a clean clone
 with an empty HOME and an empty compiler cache, and passed every step.
 For the 8-core run the layouts and simulations of other trees were
 stopped (SIGSTOP) and resumed after it, so no other job used a core,
-though they kept 12 GB of memory.
+though they kept 12 GB of memory. The 4-core and 2-core runs were made
+on the tree before the power-up module of section 8.3 joined the benches,
+a change of the testbench alone.
 
 .. list-table:: Whole runs of .ci/run on this tree
    :header-rows: 1
