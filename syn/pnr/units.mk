@@ -84,6 +84,8 @@ sx_dat_dly_UTIL   := 30
 sx_syn_lane_TOP   := sx_syn_lane
 sx_syn_lane_FILES := sx_syn_lane.v sx_ram_2p.v
 sx_syn_lane_UTIL  := 35
+sx_syn_lane_HOLD_MARGIN := 20
+sx_syn_lane_BUFFER_PERCENT := 100
 
 sx_ilv_store_TOP   := sx_ilv_store
 sx_ilv_store_FILES := sx_ilv_store.v sx_ram_2p.v
