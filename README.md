@@ -89,10 +89,11 @@ Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 
 Sign-off summary:
 
-* Synthesis: every unit met 1,875 ps as mapped at the slow corner on its
-  last run, sx_itr +672 ps and sx_dat +430 ps (`make synth`).
-* Linked timing: no negative setup slack on data pins, +207 ps as mapped
-  and +576 ps after repair_design (`syn/sta_top.sh [--repaired]`).
+* Synthesis: every unit of this tree meets 1,875 ps as mapped at the slow
+  corner, sx_itr +669 ps and sx_dat +430 ps (`make synth`).
+* Linked timing: no negative setup slack on data pins on the unit netlists
+  of this tree, +207 ps as mapped and +576 ps after repair_design (`make
+  synth`, which runs `syn/sta_top.sh` and `syn/sta_top.sh --repaired`).
 * Layout: 11 decoder units and leaves and 2 line interface units pass `make
   pnr` on this RTL and 4 on older RTL (every net routed, no DRC violation,
   no negative slack at WC and BC).
@@ -116,18 +117,12 @@ it. It runs `lint` (Verilator -Wall and slang), `elab` (Yosys structural
 checks), `test` (unit, receive-core, top-level and line interface tests),
 `formal` (SymbiYosys), `coverage` and `mutants`, for both tops, on one
 jobserver sized from the cores and memory present. From a clean clone
-with an empty HOME, `.ci/run` on the tree before this change took 26 min
-30 s on 8 idle cores and 2 h 33 min on 2 cores (`taskset -c 0,1`), over the
-CI limit. On this tree a clean `.ci/run` on 6 to 8 shared cores passed
-lint, elab, formal, every test and both mutant tables within 43 min, while
-its coverage benches, then built at -O1, were still compiling after an
-hour; coverage is back at -O0, and `make coverage` alone on this tree then
-passed in 34 min 20 s on 5 shared cores.
-No whole run of this tree has been timed (verification and sign-off,
-section 2.3).
+with an empty HOME, `.ci/run` passed in 19 min 16 s on 8 cores with every
+other job stopped and in 54 min 9 s on 2 cores (`taskset -c 0,1`), about
+7,800 s and 6,400 s of CPU time (verification and sign-off, section 2.3).
 
 Outside CI: `make test-long` (target 3, BER curve), `make tb-params`
-(parameter corners), `make params` (sweep), `make synth` and `make
+(parameter corners), `make lif-seeds` (line interface tests at seeds 1 to 5), `make params` (sweep), `make synth` and `make
 synth-lif` (ASAP7 synthesis and timing), `make pnr` (layout, `PNR_UNITS`
 picks units), `make gate` (gate-level checks), `make formal-long` and
 `make tables`. Tools: Verilator 5.052, Yosys with read_slang, SymbiYosys
@@ -170,7 +165,7 @@ Each item is an open gap with its reason; the section named holds the detail.
 1. Layout missed after two attempts each (memory and time on the shared machine): sx_ilv whole, sx_bdc_loc, sx_bdc_pos, sx_enc_par (+561 ps WC after global routing); sx_enc_buf, sx_enc_solve, sx_ilv_store, sx_ilv_rd have no pass (physical design, section 5).
 2. sx_aln_rx, sx_itr_adm, sx_itr_sched and sx_itr_xq passed layout only on older RTL, and every decoder row but sx_dat_bank without reset recovery and removal, because repeats did not fit the machine (physical design, section 4).
 3. sx_lif_top (65,516 cells, over a whole layout's 40,000) is laid out by unit: sx_lif_lane and sx_lif_csr passed, sx_lif_rxq and sx_lif_dsk were stopped in detailed routing for time, sx_lif_rxm and sx_lif_tx not run (physical design, section 7.4).
-4. The linked timing predates the admission change of sx_itr and counts no wire load or buffering between units, and the flat synthesis of sx_top was stopped for memory (physical design, section 6).
+4. The linked timing counts no wire load, ideal clocks and no buffers on the nets between units, and the flat synthesis of sx_top was stopped twice for memory and not tried on this tree (physical design, section 6).
 5. `make formal-long` fails: the full-width sx_itr_xq proof is undecided after two 1,200 s attempts and a line interface cover task was stopped (verification and sign-off, section 8.1).
 6. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
 7. The line interface proofs replace the marker search by a stand-in and assume descrambling on (verification and sign-off, section 8.1).
@@ -183,4 +178,4 @@ Each item is an open gap with its reason; the section named holds the detail.
 14. Line interface tests run one Verilator seed in CI, and other seeds only through `make lif-seeds`, and the netlist benches start the reset checks of tx_req and of the sx_top APB response at the second clk edge (verification and sign-off, section 8.3).
 15. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 16. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
-17. CI on 2 cores exceeds its aim, and proof and mutant wall-clock limits can be reached by load alone (verification and sign-off, sections 2.3 and 8.4).
+17. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
