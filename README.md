@@ -122,12 +122,13 @@ other job stopped and in 54 min 9 s on 2 cores (`taskset -c 0,1`), about
 7,800 s and 6,400 s of CPU time (verification and sign-off, section 2.3).
 
 Outside CI: `make test-long` (target 3, BER curve), `make tb-params`
-(parameter corners), `make lif-seeds` (line interface tests at seeds 1 to 5), `make params` (sweep), `make synth` and `make
-synth-lif` (ASAP7 synthesis and timing), `make pnr` (layout, `PNR_UNITS`
-picks units), `make gate` (gate-level checks), `make formal-long` and
-`make tables`. Tools: Verilator 5.052, Yosys with read_slang, SymbiYosys
-with bitwuzla, yices and abc, eqy, slang, Icarus Verilog, OpenROAD flow
-scripts, gcc, Python 3 with numpy and galois.
+(parameter corners), `make lif-seeds` (line interface tests at seeds 1 to
+5), `make params` (sweep), `make synth` and `make synth-lif` (ASAP7
+synthesis and timing), `make pnr` (layout, `PNR_UNITS` picks units), `make
+gate` (gate-level checks), `make formal-long` and `make tables`. Tools:
+Verilator 5.052, Yosys with read_slang, SymbiYosys with bitwuzla, yices and
+abc, eqy, slang, Icarus Verilog, OpenROAD flow scripts, gcc, Python 3 with
+numpy and galois.
 
 | folder | content |
 |---|---|
