@@ -58,10 +58,14 @@ Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
 Cores                     NUM_CORES = 3 by default (2 or 3 in the
                           runs of section 4)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
-Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, passed to
-                          repair_timing as -max_buffer_percent by
-                          ``syn/pnr/buffers.tcl`` (PRE_CTS_TCL and
-                          PRE_GLOBAL_ROUTE_TCL), flow default 20 elsewhere
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, sx_syn_lane and
+                          sx_lif_dsk, passed to repair_timing as
+                          -max_buffer_percent by ``syn/pnr/buffers.tcl``
+                          (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL), flow
+                          default 20 elsewhere
+Hold repair target        HOLD_MARGIN = 20 ps in sx_syn_lane and sx_lif_dsk,
+                          passed to the flow as HOLD_SLACK_MARGIN, flow
+                          default 0 elsewhere
 ========================  ===================================================
 
 Hold repair at the data pins of the fakeregfile_32x46 macros needs
@@ -72,6 +76,17 @@ buffers) with −71 ps of hold slack left at BC. sx_ilv, which contains
 64 of these macros, therefore raises the limit to the instance count, so
 hold repair can add the buffers it needs. The limit applies in the clock
 tree and global routing stages, where the flow repairs hold.
+
+Hold repair works on the parasitics estimated from placement and global
+routing, and the slack after extraction of the detailed routes can fall
+a few picoseconds below what the repair reached. sx_lif_dsk ended at
+−11.4 ps and sx_syn_lane at −1.5 ps of hold slack at BC this way, both at
+the data pins of their register files. These two units therefore repair
+hold to +20 ps, which leaves room for that drift without lowering any
+check. The target is positive, so it only adds hold buffers. Both units
+then also need the buffer limit raised, because the 20 % default stopped
+the repair of sx_lif_dsk at the clock tree stage (RSZ-0060 after 858
+buffers).
 
 The final report hook runs after extraction and writes
 ``6_corners.rpt``, which holds the worst setup and hold slack of each
@@ -598,7 +613,7 @@ Unit          Cells      Util   Clocks  Content
 ============  =========  =====  ======  ================================
 sx_lif_rxq    4,478      40 %   2       receive FIFO of one lane
 sx_lif_lane   2,738      40 %   1       lane alignment and descrambling
-sx_lif_dsk    1,877      30 %   1       deskew, four fakeregfile_128x64
+sx_lif_dsk    1,877      20 %   1       deskew, four fakeregfile_128x64
 sx_lif_rxm    6,752      40 %   1       recombination
 sx_lif_tx     24,225     40 %   2       transmit FIFO, framing and lanes
 sx_lif_csr    2,469      40 %   1       registers
@@ -606,37 +621,48 @@ sx_lif_csr    2,469      40 %   1       registers
 
 The cell counts are those of section 7.2. The utilization of sx_lif_dsk
 leaves room for its macros, as in the other units that hold register
-files.
+files, and its hold repair aims at +20 ps (section 2).
 
-The units that passed are listed below, with the columns of section 4.
-Both rows are on the RTL of this tree and were measured with the reset
-ports timed as data, so their slacks include the recovery and removal
-checks of the synchronized resets that the top passes to them.
+Every unit passed, each on the RTL of this tree and with the reset ports
+timed as data, so its slacks include the recovery and removal checks of
+the synchronized resets that the top passes to it. The rows are listed
+below with the columns of section 4.
 
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
-Unit          Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem
-                              (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
-sx_lif_lane   3,621   0       494.3   42.6   511.1   31.2   1,170.8 24.7   3,345   0    24.5   2.0
-sx_lif_csr    3,348   0       419.1   44.6   814.8   13.4   1,176.3 19.8   3,158   0    21.3   1.9
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
+Unit          Cells   Macros  Area    Util   WC      WC     BC       BC     Nets    DRC  Time   Mem
+                              (µm²)   (%)    setup   hold   setup    hold   routed       (min)  (GB)
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
+sx_lif_rxq    7,328   0       1,047   40.8   1,076   31.0   1,408.7  25.5   6,775   0    60.2   3.1
+sx_lif_lane   3,621   0       494.3   42.6   511.1   31.2   1,170.8  24.7   3,345   0    24.5   2.0
+sx_lif_dsk    5,440   4       1,691   23.0   659.3   19.0   1,229.4  2.9    4,991   0    23.5   4.0
+sx_lif_rxm    8,191   0       1,394   43.6   1,098   10.2   1,324.7  17.6   7,738   0    24.0   3.8
+sx_lif_tx     28,190  0       4,528   42.2   800.3   6.7    1,252.9  14.8   26,587  0    85.2   11.0
+sx_lif_csr    3,348   0       419.1   44.6   814.8   13.4   1,176.3  19.8   3,158   0    21.3   1.9
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
 
-In ``6_finish.rpt`` the worst removal slack is +46.4 ps in sx_lif_lane and
-+21.3 ps in sx_lif_csr, and the worst recovery slack +1,262.4 ps and
-+1,086.8 ps. Neither unit needed a hold buffer at the clock tree or global
-routing stage.
+The worst removal and recovery slacks of ``6_finish.rpt`` (WC) and the
+hold buffers placed by the clock tree and global routing stages are listed
+below.
 
-sx_lif_rxq and sx_lif_dsk were laid out side by side in the last half
-hour and stopped by hand in detailed routing when the time ran out, so
-they have no row. sx_lif_rxq, with its two clocks, the clock groups and
-the crossing bounds in place, reached 30 % of the first pass (729
-violations, 2.3 GB) after global routing with 7,328 instances, a worst
-setup slack of +1,045.7 ps, a worst hold slack of +28.0 ps and no hold
-buffer. sx_lif_dsk reached 60 % of the second pass (293 violations,
-2.8 GB) after global routing with 4,028 instances, +604.0 ps of setup
-slack and +0.4 ps of hold slack, after hold repair had placed 76 buffers
-at the clock tree stage and 18 at global routing. sx_lif_rxm and sx_lif_tx
-were not run for lack of time.
+============  ===============  ================  ============
+Unit          Removal (ps)     Recovery (ps)     Hold buffers
+============  ===============  ================  ============
+sx_lif_rxq    +25.5            +1,290.4          0
+sx_lif_lane   +46.4            +1,262.4          0
+sx_lif_dsk    +23.7            +1,041.4          1,162
+sx_lif_rxm    +11.8            +1,178.4          14
+sx_lif_tx     +25.8            +1,021.4          9
+sx_lif_csr    +21.3            +1,086.8          0
+============  ===============  ================  ============
+
+sx_lif_lane and sx_lif_csr were laid out on the same RTL in an earlier
+run. sx_lif_dsk took two runs on this tree: at 20 % utilization without
+the hold target it routed clean with −11.4 ps of hold slack at BC, and the
+second run with the +20 ps target passed. An earlier attempt at 30 %
+utilization was stopped in detailed routing for time. sx_lif_tx, the
+largest unit, ran 85 minutes with two cores and peaked at 11.0 GB in
+detailed routing. sx_lif_rxq, sx_lif_rxm and sx_lif_tx passed on their
+first full run.
 
 7.5 Netlist checks
 ------------------

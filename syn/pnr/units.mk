@@ -109,7 +109,7 @@ sx_enc_par_UTIL   := 30
 
 sx_enc_buf_TOP    := sx_enc_buf
 sx_enc_buf_FILES  := sx_enc_buf.v sx_dat_dly.v sx_ram_sp.v sx_ram_2p.v
-sx_enc_buf_UTIL   := 30
+sx_enc_buf_UTIL   := 20
 
 sx_enc_solve_TOP   := sx_enc_solve
 sx_enc_solve_FILES := sx_enc_solve.v
