@@ -102,24 +102,37 @@ else
   check_free "the Verilator build"
   rm -rf "$out/obj"
   mkdir -p "$out/obj"
+
+  # The C++ compile runs after Verilator has exited, not under --binary,
+  # because the front end would otherwise hold its memory through the compile.
   if ! /usr/bin/time -v -o "$out/build.time" prlimit --as="$limit" \
-       verilator --binary --timing --assert --x-assign unique --x-initial unique \
+       verilator --main --exe --timing --assert --x-assign unique --x-initial unique \
          --timescale 1ns/1ps --output-split 20000 --output-split-cfuncs 5000 \
          -Wno-fatal -Wno-lint -Wno-style --quiet-exit -j "$jobs" \
          -I"$root/rtl/include" -I"$root/rtl/tables" \
          -CFLAGS "-I$root/dv/model" \
-         -MAKEFLAGS "OPT_FAST=${GATE_OPT_FAST:--O1} OPT_SLOW=${GATE_OPT_SLOW:--O0}" \
          --top-module sx_top_tb -Mdir "$out/obj" -o Vsx_top_tb -GITERATIONS=4 -GDEC_ENGINES=4 \
          "$root/dv/tb/sx_tb_pkg.sv" $checkers "$root/dv/tb/sx_top_tb.sv" "$root/dv/gate/sx_top_gate.v" \
          $sources "$cells" "$root"/dv/ram_models/*.v "$root/dv/tb/sx_tb_exit.cpp" $model \
          > "$out/build.log" 2>&1; then
     tail -n 30 "$out/build.log"
-    report build "$out/build.time" || true
+    report verilator "$out/build.time" || true
+    echo "gate_sim ($tag): build failed (see $out/build.log)" >&2
+    exit 1
+  fi
+  report verilator "$out/build.time"
+
+  if ! /usr/bin/time -v -o "$out/compile.time" prlimit --as="$limit" \
+       make -C "$out/obj" -f Vsx_top_tb.mk -j "$jobs" \
+         OPT_FAST="${GATE_OPT_FAST:--O1}" OPT_SLOW="${GATE_OPT_SLOW:--O0}" \
+         >> "$out/build.log" 2>&1; then
+    tail -n 30 "$out/build.log"
+    report compile "$out/compile.time" || true
     echo "gate_sim ($tag): build failed (see $out/build.log)" >&2
     exit 1
   fi
   echo "$stamp" > "$out/obj/source.sha256"
-  report build "$out/build.time"
+  report compile "$out/compile.time"
 fi
 echo "gate_sim: checkers left out: $(ls "$root"/dv/checkers/*.sv | grep -v sx_top_chk | xargs -n1 basename | tr '\n' ' ')"
 
