@@ -106,9 +106,11 @@ Sign-off summary:
 * Mutants (deliberate test bugs): 30 live decoder rows, 29 killed and one
   equivalent; 30 line interface rows, all killed (`make mutants`).
 * Gate level: both netlists leave reset with every control output known
-  (`make gate-xprop`, `gate-lif-xprop`); the sx_lif_top netlist passed its
-  loop test against the model (`gate-lif-sim`), and sx_top's with every
-  unit but sx_itr and sx_dat as netlists, on release 1.0 (`gate-sim`).
+  (`make gate-xprop` on release 1.0, `gate-lif-xprop` on this tree); the
+  sx_lif_top netlist of this tree passed its loop test against the model
+  (`gate-lif-sim`), and sx_top's passed with every unit but sx_itr and
+  sx_dat as netlists on release 1.0 and with the sx_itr netlist of this
+  tree (`gate-sim`).
 
 ## Build and test
 
@@ -141,17 +143,28 @@ numpy and galois.
 
 ## Changelog
 
-### Since 1.0 (not a release)
+### 1.1
 
 * The four-lane line interface sx_lif_top, with specification, model,
-  channel, tests, proofs, coverage and mutant table.
+  channel, tests, proofs, coverage and mutant table; every unit passes
+  `make pnr`, and its netlist passes its loop test and leaves reset known.
 * A lane takes a FAS one word before its marker only as a slip candidate,
   decided at the marker; lane and transmit resets reach clk through
   sx_sync; the transmit request latency is specified and checked.
+* The benches give every synchronized reset a falling edge at power-up, so
+  the reset checks of both tops start at the first clk edge.
+
+### 1.0.1
+
+1.0.1 and 1.1 are the same tree. 1.0.1 is the sign-off of the decoder.
+
 * sx_itr admits by room alone, with the landing margin checked at
   elaboration; the three invariants are proved by composed contracts.
 * APB takes one wait state and control leaves sx_csr from per-unit
-  copies, which closed the linked timing; `make ci` uses ccache.
+  copies, which closed the linked timing on the final netlists.
+* Layouts with rst_n timed as data, `gate-sim` with the sx_itr netlist,
+  and a `make ci` of 19 minutes on 8 cores and 54 on 2, with ccache. The
+  layout misses stay in the known issues.
 
 ### 1.0
 
@@ -170,7 +183,7 @@ Each item is an open gap with its reason; the section named holds the detail.
 5. `make formal-long` fails: the full-width sx_itr_xq proof is undecided after two 1,200 s attempts and a line interface cover task was stopped (verification and sign-off, section 8.1).
 6. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
 7. The line interface proofs replace the marker search by a stand-in and assume descrambling on (verification and sign-off, section 8.1).
-8. `gate-sim` has not run with the sx_itr or sx_dat netlist, because neither netlist of this RTL was built within memory (gate-level simulation datasheet, section 6).
+8. `gate-sim` has not run with the sx_dat netlist or on the whole netlist of this tree, because the Verilator front end on the sx_dat netlist needs more than the 10 GB it was given (gate-level simulation datasheet, section 6).
 9. The syndrome-invariant checker reads the syndrome RAM by hierarchical name, so it depends on the RAM model (verification and sign-off, section 8.2).
 10. Coverage counts procedural line points only, on a subset of top-level tests, and the receive FIFO overflow branch is not reached (verification and sign-off, section 8.2).
 11. m14 is proved equivalent at DEC_ENGINES 4 only, the size eqy handles (mutant datasheet, section 6).
