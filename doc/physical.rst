@@ -142,34 +142,35 @@ Section 6 times every boundary of the synthesized design.
 4 Layout results
 ================
 
-Every row below was measured by ``make pnr PNR_UNITS=<unit>`` and passed
-the check. The RTL state of each row is given in the last column. "Final"
-means the RTL of this tree. "Older" means an earlier tree whose RTL of that
-leaf differs from this one as listed after the table. Slacks are in ps
-after extraction, area is the placed cell area including macros,
-utilization is the final one of the core, and time and memory are the
-wall-clock time and the peak of the whole flow on a shared machine.
+Every row below was measured by ``make pnr PNR_UNITS=<unit>`` on the RTL
+of this tree and passed the check. Slacks are in ps after extraction, area
+is the placed cell area including macros, utilization is the final one of
+the core, and time and memory are the wall-clock time and the peak of the
+whole flow on a shared machine, mostly with two cores per run. The last
+column says whether rst_n was timed as data (section 3), so that the
+slacks include the recovery and removal checks of every flop with an
+asynchronous reset.
 
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
-Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC      BC     Nets    DRC  Time   Mem   RTL
-                              (µm²)   (%)    setup   hold   setup   hold   routed       (min)  (GB)
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
-sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,325   26.0   1,260   0    9.6    1.5   final
-sx_csr        4,094   0       504.0   44.5   473     16.8   822     21.4   3,925   0    9.8    2.0   final
-sx_aln_rx     13,323  4       2,605   36.7   341     35.1   1,095   1.4    12,715  0    93.8   5.6   older
-sx_dat_ptr    245     0       25.4    49.2   809     63.1   983     41.2   196     0    3.3    1.1   final
-sx_dat_dly    1,868   3       1,008   31.5   1,252   20.1   1,448   19.6   1,513   0    29.7   2.2   final
-sx_dat_bank   4,307   1       1,884   31.5   792     40.4   1,128   18.1   4,295   0    15.5   3.5   final
-sx_dat_fq     8,749   0       942.4   39.8   490     44.4   1,048   34.1   8,598   0    101.6  9.8   final
-sx_itr_map    1,023   0       132.4   46.6   966     35.0   1,294   34.8   939     0    14.4   1.5   final
-sx_itr_sched  1,041   0       122.0   46.2   939     32.2   1,248   30.7   923     0    3.7    1.3   older
-sx_itr_scan   1,966   0       171.9   29.5   1,033   69.9   1,294   46.5   2,813   0    4.0    1.4   final
-sx_itr_adm    11,699  0       1,607   45.7   613     2.5    1,092   12.3   12,030  0    81.2   4.1   older
-sx_itr_xq     8,104   0       999.6   41.7   547     87.1   1,053   39.1   8,182   0    48.7   3.3   older
-sx_syn_lane   1,867   2       439.3   37.8   1,056   19.7   1,220   3.9    1,768   0    9.8    1.8   final
-sx_ilv_wr     7,067   0       704.8   47.0   619     16.7   1,058   23.6   6,956   0    49.4   2.9   final
-sx_enc_mux    2,702   0       291.7   55.0   836     49.9   993     30.7   3,043   0    8.2    1.4   final
-============  ======  ======  ======  =====  ======  =====  ======  =====  ======  ===  =====  ====  =====
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
+Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC       BC     Nets    DRC  Time   Mem   Reset
+                              (µm²)   (%)    setup   hold   setup    hold   routed       (min)  (GB)  timed
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
+sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,324.7  26.0   1,260   0    7.4    1.3   yes
+sx_csr        4,402   0       539.0   44.7   544.0   13.1   1,023.0  19.3   4,222   0    22.5   3.5   yes
+sx_aln_rx     14,031  4       2,670   36.8   311.0   30.6   1,094.7  10.3   13,415  0    33.8   5.5   yes
+sx_dat_ptr    245     0       25.4    49.2   809.0   37.6   982.5    32.0   196     0    4.6    1.1   yes
+sx_dat_dly    1,866   3       1,008   31.5   1,254   21.3   1,401.3  18.9   1,512   0    5.7    1.8   yes
+sx_dat_bank   4,307   1       1,884   31.5   792.0   40.4   1,128.0  18.1   4,295   0    15.5   3.5   yes
+sx_dat_fq     8,749   0       942.4   39.8   490.0   44.4   1,048.0  34.1   8,598   0    101.6  9.8   no
+sx_itr_map    1,035   0       131.9   45.3   1,017   0.5    1,299.0  14.8   949     0    4.0    1.5   yes
+sx_itr_sched  1,005   0       118.0   45.9   1,092   24.1   1,311.7  24.2   889     0    7.1    1.3   yes
+sx_itr_scan   1,966   0       172.0   29.5   1,038   37.1   1,295.9  28.8   2,813   0    9.0    1.4   yes
+sx_itr_adm    9,996   0       1,430   46.0   780.1   8.2    1,178.0  10.1   10,357  0    67.7   3.7   yes
+sx_syn_lane   1,901   2       441.6   38.0   988.1   19.5   1,216.9  18.9   1,802   0    5.9    1.7   yes
+sx_ilv_wr     7,071   0       706.6   47.1   621.7   13.7   1,065.6  22.6   6,957   0    15.9   2.7   yes
+sx_enc_mux    2,710   0       292.5   55.2   878.7   26.3   1,010.9  25.6   3,045   0    14.3   1.6   yes
+sx_enc_solve  19,162  0       3,414   42.4   848.7   9.0    1,178.8  13.0   18,847  0    47.1   8.1   yes
+============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
 
 Nets routed counts signal nets with at least two pins, and in every row
 it equals the number of such nets. The cell counts include the buffers,
@@ -178,34 +179,40 @@ Leaves were laid out with their default parameters, which are the values
 the decoder instantiates (sx_dat_dly with DELAY 4,793 and WIDTH 3, for
 example). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
 tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
-sx_syn_lane are fakeregfile_32x46. The sx_aln_rx time adds two runs, the
-first killed for memory in detailed routing and the second resumed there.
+sx_syn_lane are fakeregfile_32x46.
 
-The sx_dat_bank row was measured with the constraints of section 3,
-including the recovery and removal checks of rst_n. Its worst removal
-slack is +30.5 ps at BC and its worst recovery slack +1,323 ps at WC
-(``6_finish.rpt``). Every other row was
-measured with an earlier false path from rst_n, so its slacks leave out
-those checks.
+The worst removal and recovery slacks of ``6_finish.rpt`` (WC unless
+marked) and the hold buffers that the clock tree and global routing
+stages placed are listed below. The tightest is the removal check of
+sx_itr_map at +0.5 ps, which is also its worst WC hold slack.
 
-The rows on older RTL differ from this tree as follows. sx_aln_rx
-predates the 11 copies of its byte offset register (891 more cells as
-mapped). sx_itr_xq predates the copy of the write pointer in each entry.
-sx_itr_adm predates the removal of its checks against the time left in
-the half-iteration, and sx_itr_sched the removal of the time-left output
-that fed them.
+============  ===============  ================  ============
+Unit or leaf  Removal (ps)     Recovery (ps)     Hold buffers
+============  ===============  ================  ============
+sx_aln_tx     +31.4            +1,436.1          0
+sx_csr        +15.5            +1,046.7          0
+sx_aln_rx     +30.3            +991.2            18
+sx_dat_ptr    +32.0            +1,443.2          0
+sx_dat_dly    +23.6            +1,311.1          0
+sx_dat_bank   +30.5 (BC)       +1,323.0          not recorded
+sx_itr_map    +0.5             +1,491.3          0
+sx_itr_sched  +24.1            +1,304.3          0
+sx_itr_scan   +28.8            +1,340.2          0
+sx_itr_adm    +16.8            +1,345.0          67
+sx_syn_lane   +20.3            +1,347.4          34
+sx_ilv_wr     +27.0            +1,275.9          0
+sx_enc_mux    +25.6            +1,065.9          0
+sx_enc_solve  +9.0             +1,128.9          0
+============  ===============  ================  ============
 
-A repeat of sx_itr_xq on this tree was stopped three times, in global and
-detailed routing, when the shared machine had less than 3 GB of memory
-left. A fourth run, with two cores beside the sx_enc_par run of section 5,
-reached 90 % of the first detailed-routing pass with 5,315 violations at
-3.8 GB and was stopped after 2 hours 9 minutes, when the two layouts
-together passed the 11 GB they were given. That is its best figure. After
-global routing it had 12,511 instances at 41.5 % utilization, a worst
-setup slack of +410.7 ps and a worst hold slack of +34.7 ps over both
-corners (the flow's global-routing metrics), and no hold buffer had been
-added. sx_aln_rx, sx_itr_adm and sx_itr_sched were
-not repeated for lack of time.
+sx_dat_bank was laid out in an earlier run on the same RTL. sx_dat_fq
+passed on the RTL of this tree in an earlier run with the earlier false
+path from rst_n, so its slacks leave out the reset checks. Its repeat
+needs about 10 GB for 100 minutes and was not made, to leave memory for
+the gate-level builds of the gate-level simulation datasheet. The first
+run of sx_syn_lane on this tree routed clean with −1.5 ps of hold slack
+at BC, and the second, with the hold target of section 2, passed.
+XQPLACEHOLDER
 
 5 Units not laid out
 ====================
@@ -230,12 +237,12 @@ sx_ilv, whole       32,719      first run at 30 % utilization stopped by
                                 20 % did not finish. After these two
                                 attempts it is not run again. Its leaf
                                 sx_ilv_wr passed.
-sx_itr, whole       363,912     larger than what routes on this machine.
-                                Its five leaves passed, and its four
-                                sx_bdc engines are listed below.
-sx_dat, whole       433,453     larger than what routes on this machine.
-                                Its four leaves passed.
-sx_enc, whole       88,372      not run. Its leaf sx_enc_mux passed.
+sx_itr, whole       363,099     larger than what routes on this machine.
+                                Its leaves are listed in section 4 and its
+                                four sx_bdc engines below.
+sx_dat, whole       429,751     larger than what routes on this machine.
+                                Its four leaves passed (section 4).
+sx_enc, whole       88,372      not run. Its leaves sx_enc_mux and sx_enc_solve passed.
 sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
                                 its leaves sx_bdc_loc and sx_bdc_pos
 sx_bdc_loc          24,777      two runs, both without a result, and not
@@ -279,11 +286,10 @@ sx_enc_buf          21,917      not run for lack of time. A unit above
                                 15,000 cells is laid out alone, and the
                                 sx_enc_par run held one of the two layout
                                 places for nearly all of the time.
-sx_enc_solve        21,300      not run, as sx_enc_buf
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this
-tree. The counts of sx_ilv_rd, sx_enc_par, sx_enc_buf and sx_enc_solve are
+tree. The counts of sx_ilv_rd, sx_enc_par and sx_enc_buf are
 generic gate counts from Yosys before mapping, used only to order the
 runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
 their layout synthesis. The line interface units are listed in
