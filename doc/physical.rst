@@ -242,7 +242,8 @@ sx_itr, whole       363,099     larger than what routes on this machine.
                                 four sx_bdc engines below.
 sx_dat, whole       429,751     larger than what routes on this machine.
                                 Its four leaves passed (section 4).
-sx_enc, whole       88,372      not run. Its leaves sx_enc_mux and sx_enc_solve passed.
+sx_enc, whole       88,372      not run. Its leaves sx_enc_mux and
+                                sx_enc_solve passed.
 sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
                                 its leaves sx_bdc_loc and sx_bdc_pos
 sx_bdc_loc          24,777      two runs, both without a result, and not
