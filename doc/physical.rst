@@ -166,6 +166,7 @@ sx_itr_map    1,035   0       131.9   45.3   1,017   0.5    1,299.0  14.8   949 
 sx_itr_sched  1,005   0       118.0   45.9   1,092   24.1   1,311.7  24.2   889     0    7.1    1.3   yes
 sx_itr_scan   1,966   0       172.0   29.5   1,038   37.1   1,295.9  28.8   2,813   0    9.0    1.4   yes
 sx_itr_adm    9,996   0       1,430   46.0   780.1   8.2    1,178.0  10.1   10,357  0    67.7   3.7   yes
+sx_itr_xq     12,511  0       1,443   41.5   373.3   46.9   966.2    29.2   12,372  0    44.5   4.9   yes
 sx_syn_lane   1,901   2       441.6   38.0   988.1   19.5   1,216.9  18.9   1,802   0    5.9    1.7   yes
 sx_ilv_wr     7,071   0       706.6   47.1   621.7   13.7   1,065.6  22.6   6,957   0    15.9   2.7   yes
 sx_enc_mux    2,710   0       292.5   55.2   878.7   26.3   1,010.9  25.6   3,045   0    14.3   1.6   yes
@@ -199,6 +200,7 @@ sx_itr_map    +0.5             +1,491.3          0
 sx_itr_sched  +24.1            +1,304.3          0
 sx_itr_scan   +28.8            +1,340.2          0
 sx_itr_adm    +16.8            +1,345.0          67
+sx_itr_xq     +29.2            +1,121.7          0
 sx_syn_lane   +20.3            +1,347.4          34
 sx_ilv_wr     +27.0            +1,275.9          0
 sx_enc_mux    +25.6            +1,065.9          0
@@ -212,7 +214,10 @@ needs about 10 GB for 100 minutes and was not made, to leave memory for
 the gate-level builds of the gate-level simulation datasheet. The first
 run of sx_syn_lane on this tree routed clean with −1.5 ps of hold slack
 at BC, and the second, with the hold target of section 2, passed.
-XQPLACEHOLDER
+sx_itr_xq passed on this tree at the fifth attempt. The four earlier runs
+were stopped in global and detailed routing when the shared machine ran
+short of memory, and this one had the machine nearly to itself for its
+45 minutes.
 
 5 Units not laid out
 ====================
