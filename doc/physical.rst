@@ -216,8 +216,7 @@ run of sx_syn_lane on this tree routed clean with −1.5 ps of hold slack
 at BC, and the second, with the hold target of section 2, passed.
 sx_itr_xq passed on this tree at the fifth attempt. The four earlier runs
 were stopped in global and detailed routing when the shared machine ran
-short of memory, and this one had the machine nearly to itself for its
-45 minutes.
+short of memory, and this run finished in 45 minutes at a peak of 4.9 GB.
 
 5 Units not laid out
 ====================
