@@ -287,10 +287,19 @@ sx_enc_par          10,609      two runs on this tree. The first was
                                 hold slack. Hold repair placed 1,648
                                 buffers at the clock tree stage and 242 at
                                 global routing, within the default limit.
-sx_enc_buf          21,917      not run for lack of time. A unit above
-                                15,000 cells is laid out alone, and the
-                                sx_enc_par run held one of the two layout
-                                places for nearly all of the time.
+sx_enc_buf          21,917      two runs on this tree. The first, at 30 %
+                                utilization, stopped in the clock tree
+                                stage when detailed placement found no
+                                site for four of its 20 hold buffers
+                                (DPL-0036). The second, at 20 %, passed
+                                the clock tree stage with a worst WC setup
+                                slack of +46.1 ps and a clock skew of 569
+                                ps at the macros, and global routing
+                                ended without overflow after 30 minutes.
+                                It was stopped in the repair that follows
+                                global routing, for lack of time, so
+                                detailed routing and the final timing were
+                                not reached.
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this

@@ -85,7 +85,7 @@ Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 | 1 | any lane order, bit offset, skew to 180 ns, lane clocks within ±100 ppm, recombined bit-exact | met: all 24 orders, skew 0 and 79 lane words on each lane, ±100 ppm with jitter, every aligned word equal to the model | `test-lif` (`lif-perm-*`, `lif-skew-*`) |
 | 2 | alignment within 12 frames from clean lanes and after a slip or lane reset, slip found at the next marker, no mixed superframe decoded | met: 8.03 to 9.17 frames from reset, 5.02 to 5.03 after 32 slips and 52 lane resets, each slip found 11.1 to 13.6 clk cycles after the lane's next marker, 43 emulated FAS beside good markers with no slip | `lif-slip-bits-*`, `lif-li2-slip-*`, `lif-fas-near-*`, `lif-rst-lane-phase-*`, `lif-li3` |
 | 3 | sx_top loop through the four-lane channel at BER 1e-3, 20 superframes | met: 10,460 channel bit errors, 0 residual bits | `lif-loop` |
-| 4 | 1,875 ps core and 2,289 ps lane clocks, laid out whole | synthesis met (+551.6 ps core, +1,602.9 ps or more on the lane clocks, as mapped); 2 of 6 units laid out (known issue 3) | `make synth-lif`, `make pnr` |
+| 4 | 1,875 ps core and 2,289 ps lane clocks, laid out whole | synthesis met (+551.6 ps core, +1,602.9 ps or more on the lane clocks, as mapped); laid out as its six units, because its 65,516 cells exceed the 40,000 of a whole layout, and all six pass with every reset timed | `make synth-lif`, `make pnr PNR_UNITS=lif` |
 
 Sign-off summary:
 
@@ -94,9 +94,10 @@ Sign-off summary:
 * Linked timing: no negative setup slack on data pins on the unit netlists
   of this tree, +207 ps as mapped and +576 ps after repair_design (`make
   synth`, which runs `syn/sta_top.sh` and `syn/sta_top.sh --repaired`).
-* Layout: 11 decoder units and leaves and 2 line interface units pass `make
-  pnr` on this RTL and 4 on older RTL (every net routed, no DRC violation,
-  no negative slack at WC and BC).
+* Layout: 15 decoder units and leaves and the 6 line interface units pass
+  `make pnr` on this RTL with rst_n timed as data, and sx_dat_fq without
+  the reset checks (every net routed, no DRC violation, no negative setup
+  or hold slack at WC and BC).
 * Proofs: 21 of 21 decoder proofs and 15 of 15 line interface proofs
   (`make formal`).
 * Coverage: decoder 99.78 % of lines (891 of 893), 100 % of branches and
@@ -176,20 +177,19 @@ numpy and galois.
 
 Each item is an open gap with its reason; the section named holds the detail.
 
-1. Layout missed after two attempts each (memory and time on the shared machine): sx_ilv whole, sx_bdc_loc, sx_bdc_pos, sx_enc_par (+561 ps WC after global routing); sx_enc_buf, sx_enc_solve, sx_ilv_store, sx_ilv_rd have no pass (physical design, section 5).
-2. sx_aln_rx, sx_itr_adm, sx_itr_sched and sx_itr_xq passed layout only on older RTL, and every decoder row but sx_dat_bank without reset recovery and removal, because repeats did not fit the machine (physical design, section 4).
-3. sx_lif_top (65,516 cells, over a whole layout's 40,000) is laid out by unit: sx_lif_lane and sx_lif_csr passed, sx_lif_rxq and sx_lif_dsk were stopped in detailed routing for time, sx_lif_rxm and sx_lif_tx not run (physical design, section 7.4).
-4. The linked timing counts no wire load, ideal clocks and no buffers on the nets between units, and the flat synthesis of sx_top was stopped twice for memory and not tried on this tree (physical design, section 6).
-5. `make formal-long` fails: the full-width sx_itr_xq proof is undecided after two 1,200 s attempts and a line interface cover task was stopped (verification and sign-off, section 8.1).
-6. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
-7. The line interface proofs replace the marker search by a stand-in and assume descrambling on (verification and sign-off, section 8.1).
-8. `gate-sim` has not run with the sx_dat netlist or on the whole netlist of this tree, because the Verilator front end on the sx_dat netlist needs more than the 10 GB it was given (gate-level simulation datasheet, section 6).
-9. The syndrome-invariant checker reads the syndrome RAM by hierarchical name, so it depends on the RAM model (verification and sign-off, section 8.2).
-10. Coverage counts procedural line points only, on a subset of top-level tests, and the receive FIFO overflow branch is not reached (verification and sign-off, section 8.2).
-11. m14 is proved equivalent at DEC_ENGINES 4 only, the size eqy handles (mutant datasheet, section 6).
-12. Parameter corners run 6 superframes and targets 3 and 4 only ITERATIONS 4, for run time (verification and sign-off, section 8.3).
-13. `test-code` runs galois on 10 patterns per set and counters are compared at test end, because of run time and the model's decision point (verification and sign-off, section 8.3).
-14. Line interface tests run one Verilator seed in CI, and other seeds only through `make lif-seeds`, and the netlist benches start the reset checks of tx_req and of the sx_top APB response at the second clk edge (verification and sign-off, section 8.3).
-15. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
-16. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
-17. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
+1. Layout missed after two attempts each: sx_ilv whole, sx_bdc_loc, sx_bdc_pos and sx_enc_par (+561 ps WC setup, −4.1 ps hold after global routing), and sx_enc_buf (placement at 30 % found no site for four hold buffers; at 20 % it routed globally without overflow at +46 ps WC setup after the clock tree and was stopped there for time); sx_ilv_store and sx_ilv_rd have one failed attempt each (physical design, section 5).
+2. sx_dat_fq passed layout on this RTL only with the earlier false path from rst_n, because its repeat needs about 10 GB for 100 minutes (physical design, section 4).
+3. The linked timing counts no wire load, ideal clocks and no buffers on the nets between units, and the flat synthesis of sx_top was stopped twice for memory and not tried on this tree (physical design, section 6).
+4. `make formal-long` fails: the full-width sx_itr_xq proof is undecided after two 1,200 s attempts and a line interface cover task was stopped (verification and sign-off, section 8.1).
+5. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
+6. The line interface proofs replace the marker search by a stand-in and assume descrambling on (verification and sign-off, section 8.1).
+7. `gate-sim` has not run with the sx_dat netlist or on the whole netlist of this tree, because the Verilator front end on the sx_dat netlist needs more than the 10 GB it was given (gate-level simulation datasheet, section 6).
+8. The syndrome-invariant checker reads the syndrome RAM by hierarchical name, so it depends on the RAM model (verification and sign-off, section 8.2).
+9. Coverage counts procedural line points only, on a subset of top-level tests, and the receive FIFO overflow branch is not reached (verification and sign-off, section 8.2).
+10. m14 is proved equivalent at DEC_ENGINES 4 only, the size eqy handles (mutant datasheet, section 6).
+11. Parameter corners run 6 superframes and targets 3 and 4 only ITERATIONS 4, for run time (verification and sign-off, section 8.3).
+12. `test-code` runs galois on 10 patterns per set and counters are compared at test end, because of run time and the model's decision point (verification and sign-off, section 8.3).
+13. Line interface tests run one Verilator seed in CI and other seeds through `make lif-seeds`; the netlist benches start the reset checks of tx_req and of the sx_top APB response at the second clk edge, and the sx_csr unit bench passes from zero state only (verification and sign-off, section 8.3).
+14. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
+15. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
+16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
