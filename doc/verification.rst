@@ -232,7 +232,7 @@ below.
 cores and within 100 minutes on 2 cores, under the CI limit of 120
 minutes. Each whole run below was made by ``.ci/run`` from a clean clone
 with an empty HOME and an empty compiler cache, and passed every step.
-For the 8-core run the layouts and simulations of other trees were
+For the second 8-core run the layouts and simulations of other trees were
 stopped (SIGSTOP) and resumed after it, so no other job used a core,
 though they kept 12 GB of memory. The 4-core and 2-core runs were made
 on the tree before the power-up module of section 8.3 joined the benches,
@@ -247,7 +247,12 @@ a change of the testbench alone.
      - User CPU (s)
      - System CPU (s)
      - Largest process
-   * - 8 (whole machine), every other job stopped
+   * - 8, idle machine, the final tree
+     - 18 min 40 s
+     - 6,935
+     - 388
+     - 2.3 GB
+   * - 8, every other job stopped
      - 19 min 16 s
      - 7,395
      - 407

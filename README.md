@@ -120,9 +120,9 @@ it. It runs `lint` (Verilator -Wall and slang), `elab` (Yosys structural
 checks), `test` (unit, receive-core, top-level and line interface tests),
 `formal` (SymbiYosys), `coverage` and `mutants`, for both tops, on one
 jobserver sized from the cores and memory present. From a clean clone
-with an empty HOME, `.ci/run` passed in 19 min 16 s on 8 cores with every
-other job stopped and in 54 min 9 s on 2 cores (`taskset -c 0,1`), about
-7,800 s and 6,400 s of CPU time (verification and sign-off, section 2.3).
+with an empty HOME, `.ci/run` passed in 18 min 40 s on 8 idle cores and in
+54 min 9 s on 2 cores (`taskset -c 0,1`), about 7,200 s and 6,400 s of CPU
+time (verification and sign-off, section 2.3).
 
 Outside CI: `make test-long` (target 3, BER curve), `make tb-params`
 (parameter corners), `make lif-seeds` (line interface tests at seeds 1 to
