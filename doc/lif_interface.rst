@@ -137,11 +137,12 @@ tx_lane_clk edge, or the fourth. The first tx_req is raised at clk edge 3 or
 4 after that lane edge, and never before clk edge 3 after the edge at which
 the write side leaves reset (clk edge 2 or 3 after the rise). Every word
 that answers a tx_req raised after the rise is taken, and the first of them
-is the first entry sent on the lanes after the reset. Words that answer
-requests raised before the reset are dropped if they arrive while the write
-side is in reset. Whether one that arrives later is taken is not defined,
-so a source that needs a clean restart sends no word from the fall until it
-answers the first new request.
+is the first entry sent on the lanes after the reset, preceded by the entry
+of the even word of its pair when that word was taken before the fall.
+Words that answer requests raised before the reset are dropped if they
+arrive while the write side is in reset. Whether one that arrives later is
+taken is not defined, so a source that needs a clean restart sends no word
+from the fall until it answers the first new request.
 
 The lane side of receive FIFO i clears its write pointer at the fall of
 rx_lane_rst_n[i] and overwrites its first entry on every lane clock edge
