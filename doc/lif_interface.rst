@@ -78,7 +78,8 @@ tx_lane_clk        436.76 MHz     2,289 ps  read side of the transmit FIFO,
 
 The four receive lanes come from one far-end transmitter, so their long-term
 rates are equal. Each lane clock may differ from nominal by up to ±100 ppm
-against clk and may carry phase jitter.
+against clk and may carry phase jitter that places each edge within ±40 ps
+of its ideal position.
 
 The core reset rst_n resets everything clocked by clk. It is asserted
 asynchronously and released through sx_rst_sync. The lane side of receive
