@@ -177,7 +177,8 @@ history.
 
 The OOF, LOF and MFAS lock states change SX_ALN_RX_LAT edges after the
 line word that causes the change, together with that word's realigned
-data. The realigned word built from the first word after reset takes
+data. A STATUS read that completes at that edge already returns the new
+state. The realigned word built from the first word after reset takes
 zeros for the missing previous word.
 
 The MFAS byte (the seventh byte of the frame) locks after two consecutive
