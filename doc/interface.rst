@@ -169,11 +169,11 @@ takes a new value at the word whose pair completes the second FAS of the
 search. sof is driven only inside superframes (section 5.1). Output word k is driven
 SX_ALN_RX_LAT edges after line word k inside the block, and D counts it.
 
-The search runs only on words that arrive out of frame. The in-frame state
-is entered at word k when the FAS is found at offset o in the pair ending
-at word k and in the pair ending at word k−510. When several offsets
-qualify, the lowest is taken. Entering OOF clears the MFAS lock and its
-history.
+The search runs only on words that arrive out of frame (not on the word
+that enters OOF). The in-frame state is entered at word k when the FAS is
+found at offset o in the pair ending at word k and in the pair ending at
+word k−510. When several offsets qualify, the lowest is taken. Entering
+OOF clears the MFAS lock and its history.
 
 The OOF, LOF and MFAS lock states change SX_ALN_RX_LAT edges after the
 line word that causes the change, together with that word's realigned
