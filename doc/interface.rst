@@ -157,9 +157,13 @@ is checked only at its expected position: a FAS with 6 or more of its 48
 bits wrong is badly errored, and OOF is declared after 5 consecutive
 badly errored FAS. Loss of frame (LOF) is declared when OOF persists for
 LOF_FRAMES frame periods (LOF rises at the LOF_FRAMES·510-th consecutive
-valid word received out of frame, the word that enters OOF included) and is cleared at the LOF_FRAMES·510-th
-consecutive word in frame, the word that enters the in-frame state
-included.
+valid word received out of frame, the word that enters OOF included) and is
+cleared at the LOF_FRAMES·510-th consecutive word in frame, the word that
+enters the in-frame state included. The run, the word that changed the
+state included, is compared at every valid word as reached or passed, so
+LOF_FRAMES 0 raises LOF with the word that enters OOF and clears it with
+the word that enters the in-frame state, and a value written below the run
+takes effect at the next valid word.
 
 The realigned word for line word k is bytes o to o+31 of the 64-byte pair
 (word k−1, word k), word k−1 first, where o is the offset in force. A FAS
