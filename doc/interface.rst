@@ -191,7 +191,8 @@ lock is lost after 5 consecutive mismatches. A superframe starts at the
 frame whose flywheel MFAS[1:0] is 0, while in frame with lock (the frame
 on which lock is gained included), and only when no superframe is in
 progress. sys_rx_sof is high on words 0, 510, 1,020 and 1,530 of every
-superframe and low on every other word.
+superframe and low on every other word. A started superframe runs its
+2,040 valid words, sof included, whatever the aligner does meanwhile.
 
 5.2 Slips and flushes
 ---------------------
