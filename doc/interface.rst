@@ -203,13 +203,13 @@ frame, so a FAS pattern in the payload has no effect while in frame.
 
 Superframe n is decoded only when the FAS checks of its frames 1 to 3 and
 of frame 0 of n+1 are not badly errored and the aligner stays in frame with
-MFAS lock up to that last check. Otherwise superframe n is flushed: it
-passes at D uncorrected and is counted in CNT_FLUSHED. The decision is
-taken with the first word after the last word of n. A flushed superframe
-is counted as flushed whether or not it was bypassed, and a bypassed
-superframe that is not flushed is counted neither as flushed nor as
-decoded. Words outside any
-superframe pass at D uncorrected with sys_rx_sof low.
+MFAS lock up to and including that last check. Otherwise superframe n is
+flushed: it passes at D uncorrected and is counted in CNT_FLUSHED. The
+decision is taken with the first word after the last word of n. A flushed
+superframe is counted as flushed whether or not it was bypassed, and a
+bypassed superframe that is not flushed is counted neither as flushed nor
+as decoded. Words outside any superframe pass at D uncorrected with
+sys_rx_sof low.
 
 5.3 Decoding
 ------------
