@@ -217,11 +217,12 @@ sys_rx_sof low.
 Every decoded superframe runs the schedule of the code definition. A
 correction that would not complete before its half-iteration deadline, or
 that finds its queue full, is refused and counted in CNT_DROPPED. It then
-touches neither the data nor the syndromes. Half-iterations and a final
-scan that would not end before the read-out deadline of their superframe
-are skipped and counted in CNT_SKIPPED, as section 5.4 states. With
-RX_BYPASS captured at a superframe start, that superframe is not decoded
-and passes uncorrected.
+touches neither the data nor the syndromes. Which corrections are refused
+is not specified, except that none is at a random BER of 1e-3 or less.
+Half-iterations and a final scan that would not end before the read-out
+deadline of their superframe are skipped and counted in CNT_SKIPPED, as
+section 5.4 states. With RX_BYPASS captured at a superframe start, that
+superframe is not decoded and passes uncorrected.
 
 5.4 Late superframes
 --------------------
