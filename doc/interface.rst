@@ -279,10 +279,10 @@ t2039 − t119 > SX_TX_LATE_SPAN, where t119 and t2039 are the edges that
 sample its words 119 and 2,039 on sys_tx. Every FEC field of a late
 superframe is sent as zeros, while FAS, MFAS and payload leave unchanged.
 Lateness is judged whatever TX_FEC_EN was at the start of the superframe,
-so a late superframe is counted with FEC off too. It is counted in
-CNT_TX_LATE and sets the TX_LATE alarm at the edge t119 + D_enc, when its
-first FEC field leaves. The next superframe is encoded normally. A
-superframe that arrives within SF_MAX is never late.
+so a late superframe is counted with FEC off too. Its CNT_TX_LATE event is
+seen, and the TX_LATE alarm set, at the edge t119 + D_enc (section 7.1),
+when its first FEC field leaves. The next superframe is encoded normally.
+A superframe that arrives within SF_MAX is never late.
 
 7 Registers
 ===========
