@@ -287,9 +287,10 @@ A superframe that arrives within SF_MAX is never late.
 7 Registers
 ===========
 
-Registers are 32 bits wide at word-aligned byte addresses. Unused bits read
-zero. The map is given in the following table (RO read-only, RW read and
-write, W1C write one to clear, RC read-only counter cleared by a write).
+Registers are 32 bits wide at word-aligned byte addresses. An address with
+paddr[1:0] nonzero is unmapped. Unused bits read zero. The map is given in
+the following table (RO read-only, RW read and write, W1C write one to
+clear, RC read-only counter cleared by a write).
 
 =======  ============  ====  ============  ==================================================
 Address  Name          Type  Reset         Content
