@@ -224,20 +224,44 @@ correction are written back. A correction that its bank FIFO accepts and
 its flip queue refuses leaves an empty FIFO slot, which is popped without an
 update.
 
-The queue sizes are given in the following table. They were set by a
-statistical run of 200 superframes at BER 1e-3 (104,495 corrections,
-``make -f dv/units/itr/itr.mk sizing-itr``), which refused none for any
-DEC_ENGINES from 2 to 8, with peak occupancy 9 of 16 in the bank FIFOs and 9
-of 15 in the flip queues.
+The queue sizes are given in the following table. The admission rule
+of section 7.2 was run in the sizing model (``make -f dv/units/itr/itr.mk
+sizing-itr``, 20,000 superframes at BER 1e-3, 10,496,174 corrections, about
+6 minutes) for every DEC_ENGINES from 2 to 8. It refused none, with peak
+occupancies of 6 to 11 of 16 in the bank FIFOs and 6 to 12 of 15 in the
+flip queues. The rule of the earlier tree, with fixed reserves and a push
+limit of 5 on a flip queue, refused corrections on the same superframes in
+4 (DEC_ENGINES 4) to 201 (DEC_ENGINES 8) of them.
 
-=================  =====  ==================================================
-Constant           Value  Meaning
-=================  =====  ==================================================
-SX_XQ_DEPTH        16     entries of each cross-bank FIFO
-SX_XQ_PUSH_MAX     6      pushes into one bank FIFO a cycle
-SX_FQ_DEPTH        15     entries of each flip queue
-SX_FQ_PUSH_MAX     5      pushes into one flip queue a cycle
-=================  =====  ==================================================
+=================  ==========  ==============================================
+Constant           Value       Meaning
+=================  ==========  ==============================================
+SX_XQ_DEPTH        16          entries of each cross-bank FIFO
+SX_XQ_PUSH_TABLE   6 to 9      write slots of a bank FIFO (XQ_PUSH_MAX) by
+                               DEC_ENGINES
+SX_FQ_DEPTH        15          entries of each flip queue
+=================  ==========  ==============================================
+
+The write slots are set so that the expected refusals from the slot limit
+stay below 1e-6 per superframe at BER 1e-3, from the measured number of
+corrections per bank and read step and its Poisson tail. The room checks
+are estimated by extending the measured occupancy tails geometrically.
+They stay below 1e-6 per superframe except at DEC_ENGINES 8, where they
+give about 1e-5. Depths of 18 and 17 would bring DEC_ENGINES 8 below 1e-6,
+and the landing bound allows them. Both columns of the following table are
+expected refusals per superframe at BER 1e-3, estimated and not measured.
+
+===========  ============  ===================  ===================
+DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
+===========  ============  ===================  ===================
+2            6             below 1e-11          below 1e-11
+3            7             5.4e-8               7.3e-11
+4            7             3.8e-7               7.8e-10
+5            8             5.6e-8               9.0e-9
+6            8             2.3e-7               8.1e-8
+7            9             3.1e-8               6.3e-7
+8            9             9.8e-8               9.5e-6
+===========  ============  ===================  ===================
 
 Every entry of a cross-bank FIFO decodes its write slot from its own copy
 of the write pointer. A single pointer flop drove 377 inputs and left the
@@ -317,10 +341,10 @@ queue room             L + pq + rq < SX_FQ_DEPTH
 C and L do not show yet the pushes of the corrections decided one cycle
 earlier, and those are at most pb and pq. The reserve therefore follows the
 load of the cycle before, rather than a fixed count, and a flip queue takes
-as many corrections in one cycle as its room allows. Its ranks are counted
-in 4 bits, because at most SX_FQ_DEPTH of them can be admitted in one cycle.
-The bank FIFO has XQ_PUSH_MAX write slots, set per DEC_ENGINES by the table
-SX_XQ_PUSH_MAX_TABLE_PLACEHOLDER.
+as many corrections in one cycle as its room allows. sx_dat counts its
+ranks in 4 bits, because at most SX_FQ_DEPTH of them can be admitted in
+one cycle. The bank FIFO has XQ_PUSH_MAX write slots, taken by sx_itr from
+SX_XQ_PUSH_TABLE for its DEC_ENGINES (section 7).
 
 The specification drops and counts a correction that cannot be applied
 inside its half-iteration, and never delays it. Admission has no check on
