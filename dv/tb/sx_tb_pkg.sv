@@ -44,6 +44,18 @@ package sx_tb_pkg;
   localparam int TB_REF_RING  = 16384;
   localparam int TB_SF_KEY    = 2048;
 
+  // Row burst superframe and its errors as (row, column) of the code array
+  localparam int TB_ROW_SF     = 2;
+  localparam int TB_ROW_ERRORS = 10;
+  localparam int TB_ROW_ROWS[TB_ROW_ERRORS] = '{442, 444, 442, 442, 444, 446, 440, 440, 444, 441};
+  localparam int TB_ROW_COLS[TB_ROW_ERRORS] = '{238, 242, 292, 360, 369, 391, 404, 405, 405, 480};
+
+  // The long run reads the counters of superframe n while word 1,200 of n + 2
+  // is sent at full rate. By then every flip of n has landed (its deadline is
+  // 656 edges after the start of n + 2), and n + 2 starts decoding only about
+  // 1,000 edges later, so each read holds n alone.
+  localparam int TB_POLL_WORD  = 1200;
+
   // Set by the power-up module, which the netlist benches cannot bind
   bit powerup_bound = 1'b0;
 
@@ -129,6 +141,27 @@ package sx_tb_pkg;
     end
     word      = half / 2;
     bit_index = (half % 2 == 0) ? 255 - lane : 127 - lane;
+  endfunction
+
+  // Array bit (row, col) carried by bit bit_index of superframe word word
+  function automatic void word_to_array(input int word, input int bit_index, output int row,
+                                        output int col);
+    int half;
+    int lane;
+    int place;
+    int n;
+    half  = 2 * word + (bit_index < 128 ? 1 : 0);
+    lane  = bit_index < 128 ? 127 - bit_index : 255 - bit_index;
+    place = half % SX_OTU_ROW_HALVES;
+    if (place < SX_INFO_HALVES) begin
+      n   = SX_INFO_HALVES * (half / SX_OTU_ROW_HALVES) + place;
+      col = SX_CODE_LEN - 1 - n / 4;
+      row = SX_HALF_BITS * (n % 4) + lane;
+    end else begin
+      n   = place - SX_INFO_HALVES;
+      col = 2 * SX_GROUP_COLS - 1 - 4 * (half / SX_OTU_ROW_HALVES) - n / 4;
+      row = SX_HALF_BITS * (n % 4) + lane;
+    end
   endfunction
 
   // Horizontal row holding bit (slope row, col)

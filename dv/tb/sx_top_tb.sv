@@ -79,6 +79,9 @@ module sx_top_tb;
   int              curve_span;
   int              stop_cycles;
   bit              compare_alarms;
+  bit              row_burst;
+  bit              row_cut;
+  bit              alternate;
 
   // ---------------------------------------------------------------------------
   // Bench state
@@ -169,6 +172,19 @@ module sx_top_tb;
   real             sf_ber          [int];
   bit              burst_sf        [int];
   longint          sf_mismatch     [int];
+  longint          sf_first_residual[int];
+  string           row_residual;
+
+  // Source edges kept for the schedule check, keyed by source word index
+  longint          watch_edge      [longint];
+
+  // Counter polls, one for each errored superframe of the long run
+  int              poll_sf         [$];
+  longint          poll_last       [CNT_COUNT];
+  longint          poll_model_last [CNT_COUNT];
+  longint          poll_count;
+  longint          poll_refused_sf;
+  int              poll_drop_sf;
 
   // ---------------------------------------------------------------------------
   // Settings
@@ -189,6 +205,9 @@ module sx_top_tb;
       "linestop": return 64'h0000_5358_100C;
       "stoplim":  return 64'h0000_5358_100D;
       "ctrledge": return 64'h0000_5358_100E;
+      "rowburst": return 64'h0000_5358_100F;
+      "rowhalf":  return 64'h0000_5358_1010;
+      "droprun":  return 64'h0000_5358_1011;
       default:    return 64'h0000_5358_10FF;
     endcase
   endfunction
@@ -206,6 +225,7 @@ module sx_top_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = named_seed(test_name);
     if (!$value$plusargs("SPAN=%d", curve_span)) curve_span = 10;
     if (!$value$plusargs("STOP=%d", stop_cycles)) stop_cycles = 3000;
+    poll_drop_sf   = -1;
     track_residual = 1'b1;
     case (test_name)
       "loop": begin
@@ -261,6 +281,20 @@ module sx_top_tb;
         clean_superframes = 1;
         ber               = 1.0e-3;
       end
+      "rowburst", "rowhalf": begin
+        row_burst      = 1'b1;
+        row_cut        = test_name == "rowhalf";
+        compare_alarms = 1'b1;
+        pattern_name   = "full";
+        superframes    = 6;
+        ber            = 0.0;
+      end
+      "droprun": begin
+        alternate      = 1'b1;
+        pattern_name   = "full";
+        if (clean_superframes == 0) clean_superframes = 2;
+        if (ber == 0.0) ber = 1.0e-3;
+      end
       default: ;
     endcase
 
@@ -280,6 +314,7 @@ module sx_top_tb;
   function automatic real ber_for(int ordinal);
     int point;
     if (ordinal < clean_superframes) return 0.0;
+    if (alternate && ((ordinal - clean_superframes) % 2 != 0 || ordinal >= superframes)) return 0.0;
     if (curve_ber.size() != 0) begin
       point = (ordinal - clean_superframes) / curve_span;
       if (point >= curve_ber.size()) point = curve_ber.size() - 1;
@@ -364,6 +399,13 @@ module sx_top_tb;
     end
     $fclose(file);
     tally.check("miscorr cases read", used == 6, $sformatf("%0d patterns", used));
+  endfunction
+
+  // Ten errors in rows 440 to 447, at most three in any horizontal row, so
+  // that the first horizontal half-iteration corrects all of them
+  function automatic void plan_row_burst();
+    for (int index = 0; index < TB_ROW_ERRORS; index++)
+      plan_flip(TB_ROW_SF, TB_ROW_ROWS[index], TB_ROW_COLS[index]);
   endfunction
 
   function automatic int plan_bits();
@@ -457,6 +499,22 @@ module sx_top_tb;
     expect_flushed = 2 + 1;
   endfunction
 
+  // The line stops after the last word of the superframe until
+  // t0 + SX_RX_DEADLINE - SX_RX_START_LAT - SX_HALF, which leaves it one
+  // half-iteration and no scan
+  function automatic void plan_row_cut();
+    longint deadline;
+    longint latency;
+    longint half;
+    deadline = sx_m_limit("SX_RX_DEADLINE");
+    latency  = sx_m_limit("SX_RX_START_LAT");
+    half     = sx_m_limit("SX_HALF");
+    plan_resume(sf_index(TB_ROW_SF + 1, 0), sf_index(TB_ROW_SF, 1), deadline - latency - half);
+    watch_edge[sf_index(TB_ROW_SF, 1)]     = -1;
+    watch_edge[sf_index(TB_ROW_SF + 1, 0)] = -1;
+    watch_edge[sf_index(TB_ROW_SF + 1, 1)] = -1;
+  endfunction
+
   // CTRL writes completing one edge before, at and after the capture edges,
   // from the first source word at the maximal gapping pattern
   function automatic void plan_ctrledge(longint first_edge);
@@ -469,6 +527,69 @@ module sx_top_tb;
       edge_mask[rx_start + 3 + ((sf + 1) % 3) - 1] = 2'b10;
       rx_start_plan[sf] = rx_start;
       planned_writes += 2;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Counter polls of the long run
+  // ---------------------------------------------------------------------------
+  function automatic void poll_counters(int sf);
+    for (int index = 0; index <= CNT_DROPPED; index++)
+      apb.read(ADDR_CNT + 12'(4 * index), $sformatf("poll_%0d", index));
+    apb.read(ADDR_ALARM, "poll_alarm");
+    poll_sf.push_back(sf);
+  endfunction
+
+  function automatic longint correction_sum(longint count[CNT_COUNT]);
+    return count[CNT_H_ONES] + count[CNT_H_ZEROS] + count[CNT_S_ONES] + count[CNT_S_ZEROS];
+  endfunction
+
+  // Counter increments since the previous poll, all from one superframe
+  function automatic void poll_done();
+    longint dut_delta[CNT_COUNT];
+    longint model_delta[CNT_COUNT];
+    longint value;
+    int     sf;
+    bit     drop_alarm;
+
+    sf = poll_sf.pop_front();
+    foreach (dut_delta[index]) begin
+      dut_delta[index]   = 0;
+      model_delta[index] = 0;
+    end
+    for (int index = 0; index <= CNT_DROPPED; index++) begin
+      value                  = longint'(apb.rdata[$sformatf("poll_%0d", index)]);
+      dut_delta[index]       = value - poll_last[index];
+      poll_last[index]       = value;
+      value                  = sx_m_counter(index);
+      model_delta[index]     = value - poll_model_last[index];
+      poll_model_last[index] = value;
+    end
+
+    poll_count++;
+    if (dut_delta[CNT_DROPPED] != 0) poll_refused_sf++;
+
+    tally.check("no refusal in any superframe", dut_delta[CNT_DROPPED] == 0,
+                $sformatf("seed 0x%0h superframe %0d cycle %0d: expected 0 refused, got %0d",
+                          seed, sf, cycle, dut_delta[CNT_DROPPED]));
+    if (dut_delta[CNT_DROPPED] != 0)
+      $display("superframe %0d: %0d refused, %0d corrections, %0d channel bit errors", sf,
+               dut_delta[CNT_DROPPED], correction_sum(dut_delta),
+               sf_channel.exists(sf) ? sf_channel[sf] : 0);
+    tally.check("corrections equal the model",
+                correction_sum(dut_delta) == correction_sum(model_delta),
+                $sformatf("seed 0x%0h superframe %0d cycle %0d: expected %0d corrections, got %0d",
+                          seed, sf, cycle, correction_sum(model_delta), correction_sum(dut_delta)));
+
+    // DROP is sticky, so only its first appearance is reported
+    drop_alarm = apb.rdata["poll_alarm"][ALARM_DROP];
+    if (!drop_alarm) begin
+      tally.pass("ALARM.DROP clear at every read");
+    end else if (poll_drop_sf < 0) begin
+      poll_drop_sf = sf;
+      tally.check("ALARM.DROP clear at every read", 1'b0, $sformatf(
+                  "seed 0x%0h superframe %0d cycle %0d: expected DROP clear, got ALARM 0x%h", seed,
+                  sf, cycle, apb.rdata["poll_alarm"]));
     end
   endfunction
 
@@ -533,6 +654,9 @@ module sx_top_tb;
         channel.slip_byte = 5;
       end
       if (toggle_writes && sf_word == 1000) toggle_due = 1'b1;
+      if (alternate && sf_word == TB_POLL_WORD && sf_ber.exists(tx_sf - 2) &&
+          sf_ber[tx_sf - 2] > 0.0)
+        poll_counters(tx_sf - 2);
     end
 
     // FEC fields of planned late superframes are zero, the others carry parity
@@ -612,6 +736,9 @@ module sx_top_tb;
         end
         sf_words[sf]++;
         if (sys_rx_sof && sf_word % SX_FRAME_WORDS == 0) sf_sofs[sf]++;
+        if (sf_residual[sf] == 0 && sys_rx_data != ref_word[slot])
+          sf_first_residual[sf] = longint'(cycle);
+        if (row_burst && sf == TB_ROW_SF) note_row_residual(sf_word, sys_rx_data ^ ref_word[slot]);
         sf_residual[sf] += popcount256(sys_rx_data ^ ref_word[slot]);
       end
       if (sys_rx_sof && (sf < 0 || sf_word % SX_FRAME_WORDS != 0)) sof_misplaced++;
@@ -708,6 +835,7 @@ module sx_top_tb;
     if (apb.phase == 2 && pready) begin
       op = apb.complete(active, prdata, pslverr);
       if (op.tag != "") done_edge[op.tag] = longint'(cycle);
+      if (op.tag == "poll_alarm") poll_done();
       if (active && op.write && op.addr == ADDR_CTRL) ctrl_q = op.wdata & 32'h3;
       if (active && op.write && op.addr == ADDR_LOF) lof_q = op.wdata & 32'hFFFF;
       if (active && op.write && op.addr == ADDR_CTRL && edge_mask.exists(longint'(cycle)))
@@ -746,6 +874,7 @@ module sx_top_tb;
     next_tx_sof  = 0;
     if (next_tx_valid) begin
       src_edge[int'(src_issued % TB_RING)] = longint'(cycle) + 1;
+      if (watch_edge.exists(src_issued)) watch_edge[src_issued] = longint'(cycle) + 1;
       if (test_name == "ctrledge" && src_issued == 0) plan_ctrledge(longint'(cycle) + 1);
       if (write_at_word.exists(src_issued)) apb.write(ADDR_CTRL, write_at_word[src_issued]);
       if (hold_cycles.exists(src_issued)) begin
@@ -940,6 +1069,7 @@ module sx_top_tb;
         tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
                     $sformatf("%0d of %0d", planned_bits, plan_bits()));
       end
+      "rowburst", "rowhalf": row_burst_checks(dut_count, apb.rdata["alarm"]);
       "reset": begin
         tally.check("APB read held through reset completes one edge after its end",
                     apb.done("lof_in_reset") && apb.accepted["lof_in_reset"] &&
@@ -956,7 +1086,7 @@ module sx_top_tb;
       end
       default: ;
     endcase
-    if (test_name != "burst" && test_name != "toggle")
+    if (test_name != "burst" && test_name != "toggle" && !row_burst)
       tally.check("no refused correction", dut_count[CNT_DROPPED] == 0,
                   $sformatf("%0d refused", dut_count[CNT_DROPPED]));
 
@@ -967,6 +1097,114 @@ module sx_top_tb;
     $display("compared rx %0d tx %0d words, tail words without a model word rx %0d tx %0d",
              compared_rx, compared_tx, tail_words, tx_tail_words);
     if (track_residual) residual_report(dut_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Row burst checks
+  // ---------------------------------------------------------------------------
+  function automatic void note_row_residual(int sf_word, bit [255:0] diff);
+    int row;
+    int col;
+    for (int index = 255; index >= 0; index--) begin
+      if (!diff[index]) continue;
+      word_to_array(sf_word, index, row, col);
+      row_residual = {row_residual, $sformatf(" (%0d,%0d)", row, col)};
+    end
+  endfunction
+
+  // Each planned position maps to a word and bit and back
+  function automatic void check_row_map();
+    int word;
+    int bit_index;
+    int row;
+    int col;
+    for (int index = 0; index < TB_ROW_ERRORS; index++) begin
+      array_to_word(TB_ROW_ROWS[index], TB_ROW_COLS[index], word, bit_index);
+      word_to_array(word, bit_index, row, col);
+      tally.check("array map round trip", row == TB_ROW_ROWS[index] && col == TB_ROW_COLS[index],
+                  $sformatf("(%0d,%0d): word %0d bit %0d maps back to (%0d,%0d)",
+                            TB_ROW_ROWS[index], TB_ROW_COLS[index], word, bit_index, row, col));
+    end
+  endfunction
+
+  task automatic row_burst_checks(longint dut_count[CNT_COUNT], bit [31:0] alarm);
+    longint model_count[CNT_COUNT];
+    longint model_h;
+    longint model_s;
+    longint dut_h;
+    longint dut_s;
+    longint t0;
+    longint t_last;
+    longint t_end;
+    longint start;
+    longint left;
+    longint half;
+    longint halves;
+    bit     scan;
+    bit     flushed;
+    string  where;
+
+    check_row_map();
+    foreach (model_count[index]) model_count[index] = sx_m_counter(index);
+    model_h = model_count[CNT_H_ONES] + model_count[CNT_H_ZEROS];
+    model_s = model_count[CNT_S_ONES] + model_count[CNT_S_ZEROS];
+    dut_h   = dut_count[CNT_H_ONES] + dut_count[CNT_H_ZEROS];
+    dut_s   = dut_count[CNT_S_ONES] + dut_count[CNT_S_ZEROS];
+    where   = $sformatf("seed 0x%0h superframe %0d", seed, TB_ROW_SF);
+
+    tally.check("planned errors sent",
+                planned_bits == TB_ROW_ERRORS && plan_bits() == TB_ROW_ERRORS,
+                $sformatf("%s: expected %0d, got %0d", where, TB_ROW_ERRORS, planned_bits));
+    tally.check("model corrects all horizontally", model_h == TB_ROW_ERRORS && model_s == 0,
+                $sformatf("%s: expected H %0d S 0, model H %0d S %0d", where, TB_ROW_ERRORS,
+                          model_h, model_s));
+    tally.check("corrections equal the model", dut_h == model_h && dut_s == model_s,
+                $sformatf("%s: expected H %0d S %0d, got H %0d S %0d", where, model_h, model_s,
+                          dut_h, dut_s));
+    tally.check("no refused correction", dut_count[CNT_DROPPED] == 0,
+                $sformatf("%s: expected CNT_DROPPED 0, got %0d", where, dut_count[CNT_DROPPED]));
+    tally.check("ALARM.DROP clear", !alarm[ALARM_DROP],
+                $sformatf("%s: expected DROP clear, got ALARM 0x%h", where, alarm));
+    tally.check("superframe leaves sys_rx as sent", sf_words.exists(TB_ROW_SF) &&
+                sf_words[TB_ROW_SF] == SX_SF_WORDS && sf_residual[TB_ROW_SF] == 0, $sformatf(
+                "%s cycle %0d: expected 0 residual bits, got %0d at (I,J)%s", where,
+                sf_first_residual.exists(TB_ROW_SF) ? sf_first_residual[TB_ROW_SF] : -1,
+                sf_residual.exists(TB_ROW_SF) ? sf_residual[TB_ROW_SF] : -1, row_residual));
+    $display("%s: corrections H %0d S %0d (model H %0d S %0d), refused %0d, residual bits %0d",
+             where, dut_h, dut_s, model_h, model_s, dut_count[CNT_DROPPED],
+             sf_residual.exists(TB_ROW_SF) ? sf_residual[TB_ROW_SF] : -1);
+    if (!row_cut) begin
+      tally.check("full schedule", model_count[CNT_SKIPPED] == 0,
+                  $sformatf("%s: expected 0 skipped, model %0d", where, model_count[CNT_SKIPPED]));
+      return;
+    end
+
+    // Schedule length of section 5.4 from the edges that sampled the words
+    half    = sx_m_limit("SX_HALF");
+    t0      = watch_edge[sf_index(TB_ROW_SF, 1)] + SX_D_ENC + 1;
+    t_last  = watch_edge[sf_index(TB_ROW_SF + 1, 0)] + SX_D_ENC + 1;
+    t_end   = watch_edge[sf_index(TB_ROW_SF + 1, 1)] + SX_D_ENC + 1;
+    start   = t_last + sx_m_limit("SX_RX_START_TAIL");
+    if (t_end + sx_m_limit("SX_RX_START_LAT") > start)
+      start = t_end + sx_m_limit("SX_RX_START_LAT");
+    left    = t0 + sx_m_limit("SX_RX_DEADLINE") - start;
+    if (left < 0) left = 0;
+    halves  = left / half;
+    if (halves > 2 * ITERATIONS) halves = 2 * ITERATIONS;
+    scan    = left - halves * half >= sx_m_limit("SX_SCAN_CYCLES");
+    flushed = t_end >= t0 + sx_m_limit("SX_RX_FLUSH");
+    $display("%s: t0 %0d, t2039 %0d, tE %0d, L %0d, SX_HALF %0d, %0d half-iterations, scan %0d, %s",
+             where, t0, t_last, t_end, left, half, halves, scan,
+             flushed ? "flushed" : "not flushed");
+    tally.check("superframe starts where planned", rx_start_seen.exists(TB_ROW_SF) &&
+                rx_start_seen[TB_ROW_SF] == t0, $sformatf("%s: expected t0 %0d, got %0d", where, t0,
+                rx_start_seen.exists(TB_ROW_SF) ? rx_start_seen[TB_ROW_SF] : -1));
+    tally.check("schedule of one half-iteration", left == half && halves == 1 && !scan &&
+                !flushed, $sformatf("%s: expected L %0d, got L %0d", where, half, left));
+    tally.check("model skips the rest", model_count[CNT_SKIPPED] == 2 * ITERATIONS &&
+                model_count[CNT_FLUSHED] == 1, $sformatf(
+                "%s: expected %0d skipped 1 flushed, model %0d skipped %0d flushed", where,
+                2 * ITERATIONS, model_count[CNT_SKIPPED], model_count[CNT_FLUSHED]));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1030,7 +1268,7 @@ module sx_top_tb;
       return;
     end
 
-    if (test_name == "burst" || test_name == "bank" || test_name == "miscorr") return;
+    if (test_name == "burst" || test_name == "bank" || test_name == "miscorr" || row_burst) return;
 
     timing_ok = tally.ok("rx valid at D") && tally.ok("tx valid at D_enc") &&
         tally.ok("rx words bit-exact") && tally.ok("tx words bit-exact");
@@ -1045,8 +1283,27 @@ module sx_top_tb;
       $display("target 3 (%s): %s, %0d superframes at BER %g, %0d residual bits", target_name,
                verdict(target3), noisy, ber, noisy_residual);
       if (noisy < 200) $display("target 3 is only met by a run of 200 superframes or more");
-      $display("target 4 (%s): %s, %0d refused corrections at DEC_ENGINES %0d", target_name,
-               verdict(dut_count[CNT_DROPPED] == 0), dut_count[CNT_DROPPED], DEC_ENGINES);
+      if (!alternate)
+        $display("target 4 (%s): %s, %0d refused corrections at DEC_ENGINES %0d", target_name,
+                 verdict(dut_count[CNT_DROPPED] == 0), dut_count[CNT_DROPPED], DEC_ENGINES);
+    end
+    if (alternate) begin
+      tally.check("errored superframes read alone", poll_count == noisy && noisy > 0,
+                  $sformatf("seed 0x%0h: expected %0d polls, got %0d", seed, noisy, poll_count));
+      $display("long run (%s): seed 0x%0h, DEC_ENGINES %0d, ITERATIONS %0d, BER %g", target_name,
+               seed, DEC_ENGINES, ITERATIONS, ber);
+      $display("  errored superframes %0d, each followed by a clean one, %0d read alone",
+               noisy, poll_count);
+      $display("  channel bit errors %0d", channel_bits);
+      $display("  corrections %0d (model %0d)", correction_sum(dut_count),
+               sx_m_counter(CNT_H_ONES) + sx_m_counter(CNT_H_ZEROS) + sx_m_counter(CNT_S_ONES) +
+               sx_m_counter(CNT_S_ZEROS));
+      $display("  refused corrections %0d, in %0d superframes", dut_count[CNT_DROPPED],
+               poll_refused_sf);
+      $display("  residual bits %0d", noisy_residual);
+      $display("target 4 (%s): %s, %0d refused in %0d errored superframes at DEC_ENGINES %0d",
+               target_name, verdict(dut_count[CNT_DROPPED] == 0), dut_count[CNT_DROPPED], noisy,
+               DEC_ENGINES);
     end
   endtask
 
@@ -1072,6 +1329,11 @@ module sx_top_tb;
       "txlate":  plan_txlate();
       "linestop": plan_linestop();
       "stoplim": plan_stoplim();
+      "rowburst": plan_row_burst();
+      "rowhalf": begin
+        plan_row_burst();
+        plan_row_cut();
+      end
       default:   ;
     endcase
 

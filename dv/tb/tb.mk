@@ -94,6 +94,21 @@ $(addprefix tb-top-gaps-,$(TB_GAPS)): tb-top-gaps-%: $(TB_TOP)
 tb-top-target4: $(call tb_top_bin,$(ITERATIONS),8)
 	$(call tb_run,$@,$(call tb_top_bin,$(ITERATIONS),8),+TEST=loop)
 
+# Ten errors in rows 440 to 447 of one superframe, with the full schedule and
+# with one half-iteration left, at DEC_ENGINES 8 and 4
+TB_ROW_ENGINES := 8 4
+
+.PHONY: $(foreach e,$(TB_ROW_ENGINES),tb-top-rowburst$(e) tb-top-rowburst$(e)-half)
+
+define tb_row_rule
+tb-top-rowburst$(1): $(call tb_top_bin,$(ITERATIONS),$(1))
+	$$(call tb_run,$$@,$(call tb_top_bin,$(ITERATIONS),$(1)),+TEST=rowburst)
+
+tb-top-rowburst$(1)-half: $(call tb_top_bin,$(ITERATIONS),$(1))
+	$$(call tb_run,$$@,$(call tb_top_bin,$(ITERATIONS),$(1)),+TEST=rowhalf)
+endef
+$(foreach e,$(TB_ROW_ENGINES),$(eval $(call tb_row_rule,$(e))))
+
 TB_STOPS := 3000 17000 40000
 
 .PHONY: tb-top-txlate tb-top-linestop-limits tb-top-ctrledge $(addprefix tb-top-linestop-,$(TB_STOPS))
@@ -154,6 +169,19 @@ tb-top-target3: $(TB_TOP)
 tb-top-bercurve: $(TB_TOP)
 	$(call tb_run,$@,$(TB_TOP),+TEST=bercurve +SPAN=20)
 
+# Target 4 at DEC_ENGINES 8 over 1,002 superframes at BER 1e-3, each followed
+# by a clean one, in three seeds that can run side by side
+TB_LONG_SEEDS := 1 2 3
+TB_LONG_SF    ?= 670
+
+TB_TOP8       := $(call tb_top_bin,$(ITERATIONS),8)
+
+.PHONY: tb-top-target4-long $(addprefix tb-top-target4-long-,$(TB_LONG_SEEDS))
+$(addprefix tb-top-target4-long-,$(TB_LONG_SEEDS)): tb-top-target4-long-%: $(TB_TOP8)
+	$(call tb_run,$@,$(TB_TOP8),+TEST=droprun +SF=$(TB_LONG_SF) +SEED=5358401$*)
+
+tb-top-target4-long: $(addprefix tb-top-target4-long-,$(TB_LONG_SEEDS))
+
 # -----------------------------------------------------------------------------
 # sx_rxc tests
 # -----------------------------------------------------------------------------
@@ -179,6 +207,7 @@ tb-rxc-linestop-limits: $(TB_RXC)
 # -----------------------------------------------------------------------------
 TB_CI := $(addprefix tb-top-,$(TB_TOP_TESTS)) tb-top-gaps-full tb-top-gaps-maxgap \
          tb-top-gaps-fourfive tb-top-target4 \
+         $(foreach e,$(TB_ROW_ENGINES),tb-top-rowburst$(e) tb-top-rowburst$(e)-half) \
          $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap sfgap) \
          $(addprefix tb-rxc-linestop-,$(TB_STOPS) limits)
 
@@ -190,7 +219,7 @@ TB_CI   += $(TB_LATE)
 tb-test:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory $(TB_CI)
 
-tb-long: tb-top-target3 tb-top-bercurve
+tb-long: tb-top-target3 tb-top-bercurve tb-top-target4-long
 
 tb-late:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory $(TB_LATE)
