@@ -300,21 +300,27 @@ Every correction that leaves the map stage is offered to admission, which
 decides it two cycles later. Its bank rank rb and queue rank rq are the
 numbers of earlier valid lanes of the same cycle with the same crossing
 bank and the same flip queue. The count C of its bank FIFO and the level L
-of its flip queue are those of the cycle after the offer. The correction is
-admitted exactly when all of the following hold, and it is otherwise
-refused and counted.
+of its flip queue are those of the cycle after the offer. The reserves pb
+and pq are the numbers of valid lanes of the cycle before, admitted or not,
+with the same bank and the same flip queue. The correction is admitted
+exactly when all of the following hold, and it is otherwise refused and
+counted.
 
 =====================  ===========================================================
 Check                  Admitted when
 =====================  ===========================================================
-FIFO push limit        rb < SX_XQ_PUSH_MAX
-FIFO room              C + SX_XQ_PUSH_MAX + rb < SX_XQ_DEPTH
-queue push limit       rq < SX_FQ_PUSH_MAX
-queue room             L + SX_FQ_PUSH_MAX + rq < SX_FQ_DEPTH
+FIFO write slots       rb < XQ_PUSH_MAX
+FIFO room              C + pb + rb < SX_XQ_DEPTH
+queue room             L + pq + rq < SX_FQ_DEPTH
 =====================  ===========================================================
 
-The reserve of SX_XQ_PUSH_MAX and SX_FQ_PUSH_MAX covers the pushes of the
-cycle that the occupancies do not show yet.
+C and L do not show yet the pushes of the corrections decided one cycle
+earlier, and those are at most pb and pq. The reserve therefore follows the
+load of the cycle before, rather than a fixed count, and a flip queue takes
+as many corrections in one cycle as its room allows. Its ranks are counted
+in 4 bits, because at most SX_FQ_DEPTH of them can be admitted in one cycle.
+The bank FIFO has XQ_PUSH_MAX write slots, set per DEC_ENGINES by the table
+SX_XQ_PUSH_MAX_TABLE_PLACEHOLDER.
 
 The specification drops and counts a correction that cannot be applied
 inside its half-iteration, and never delays it. Admission has no check on

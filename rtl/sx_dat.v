@@ -58,7 +58,7 @@ module sx_dat #(
   localparam SF_PAIR_W = SF_WORD_W - OFFSET_W;
   localparam QUEUES = 2 << SF_PAIR_W;
   localparam QUEUE_W = SF_PAIR_W + 1;
-  localparam RANK_W = 3;
+  localparam RANK_W = 4;
   localparam LEVEL_W = 4;
   localparam ENTRY_W = PAIR_W + ROW_W + BIT_W + 1;
   localparam GROUP_QUEUES = 4;

@@ -4,7 +4,7 @@
 
 module sx_dat_fq #(
     parameter NF      = 12,
-    parameter RANK_W  = 3,
+    parameter RANK_W  = 4,
     parameter PAIR_W  = 6,
     parameter ROW_W   = 6,
     parameter BIT_W   = 8,

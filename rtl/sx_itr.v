@@ -80,6 +80,12 @@ module sx_itr #(
   localparam ITR_D_MAX       = SX_DAT_WORDS - 3 * ITR_PAIR_SKIP - SX_DAT_PAIR_WORDS;
   // verilog_format: on
 
+  // Bank FIFO write slots, from the table by engine count
+  // verilog_format: off
+  localparam ITR_ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam ITR_XQ_PUSH_MAX = SX_XQ_PUSH_TABLE[8*ITR_ENG_INDEX+:8];
+  // verilog_format: on
+
   // Read step to the rank stage: request, read latency, engine input, engine,
   // map and rank. Admission decides there on the occupancies of that cycle.
   // verilog_format: off
@@ -429,8 +435,9 @@ module sx_itr #(
   endgenerate
 
   sx_itr_adm #(
-      .LANES(NF),
-      .PAY_W(PAY_W)
+      .LANES      (NF),
+      .PAY_W      (PAY_W),
+      .XQ_PUSH_MAX(ITR_XQ_PUSH_MAX)
   ) u_adm (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -554,7 +561,7 @@ module sx_itr #(
           .LANES   (NF),
           .WIDTH   (XQ_W),
           .DEPTH   (SX_XQ_DEPTH),
-          .PUSH_MAX(SX_XQ_PUSH_MAX)
+          .PUSH_MAX(ITR_XQ_PUSH_MAX)
       ) u_xq (
           .clk         (clk),
           .rst_n       (rst_n),

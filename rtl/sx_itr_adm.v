@@ -3,8 +3,9 @@
 // =============================================================================
 
 module sx_itr_adm #(
-    parameter LANES = 12,
-    parameter PAY_W = 61
+    parameter LANES       = 12,
+    parameter PAY_W       = 61,
+    parameter XQ_PUSH_MAX = 7
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -37,6 +38,12 @@ module sx_itr_adm #(
 
   reg [LANES*RANK_W-1:0] bank_rank_m2;
   reg [LANES*RANK_W-1:0] queue_rank_m2;
+  reg [LANES*RANK_W-1:0] bank_prev_m2;
+  reg [LANES*RANK_W-1:0] queue_prev_m2;
+
+  reg [       LANES-1:0] valid_rk;
+  reg [     LANES*4-1:0] bank_rk;
+  reg [     LANES*5-1:0] queue_rk;
 
   always @* begin : p_rank
     integer i;
@@ -56,11 +63,31 @@ module sx_itr_adm #(
     end
   end
 
-  reg [       LANES-1:0] valid_rk;
-  reg [     LANES*4-1:0] bank_rk;
-  reg [     LANES*5-1:0] queue_rk;
+  // Requests of the cycle now at admission, per bank and queue of each new
+  // lane. Their pushes are missing from the occupancies that the new lanes
+  // will be checked against, so they are the reserve.
+  always @* begin : p_prev
+    integer i;
+    integer j;
+
+    bank_prev_m2  = {LANES * RANK_W{1'b0}};
+    queue_prev_m2 = {LANES * RANK_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        if (valid_rk[j] && bank_rk[4*j+:4] == adm_in_bank[4*i+:4]) begin
+          bank_prev_m2[RANK_W*i+:RANK_W] = bank_prev_m2[RANK_W*i+:RANK_W] + 1'b1;
+        end
+        if (valid_rk[j] && queue_rk[5*j+:5] == adm_in_queue[5*i+:5]) begin
+          queue_prev_m2[RANK_W*i+:RANK_W] = queue_prev_m2[RANK_W*i+:RANK_W] + 1'b1;
+        end
+      end
+    end
+  end
+
   reg [LANES*RANK_W-1:0] bank_rank_rk;
   reg [LANES*RANK_W-1:0] queue_rank_rk;
+  reg [LANES*RANK_W-1:0] bank_prev_rk;
+  reg [LANES*RANK_W-1:0] queue_prev_rk;
   reg [ LANES*PAY_W-1:0] pay_rk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -76,6 +103,8 @@ module sx_itr_adm #(
     queue_rk      <= adm_in_queue;
     bank_rank_rk  <= bank_rank_m2;
     queue_rank_rk <= queue_rank_m2;
+    bank_prev_rk  <= bank_prev_m2;
+    queue_prev_rk <= queue_prev_m2;
     pay_rk        <= adm_in_pay;
   end
 
@@ -83,11 +112,11 @@ module sx_itr_adm #(
   // Admission stage
   // ===========================================================================
 
-  // Occupancies are a cycle old, so each check keeps a reserve of one cycle of
-  // pushes. Positions are upper bounds and every refusal is conservative.
-  // There is no check against the time left in the half-iteration. sx_itr
-  // stops elaboration when a correction admitted at the last read step could
-  // land after the end of its half-iteration.
+  // Occupancies are a cycle old, so each check reserves the requests of the
+  // cycle before, admitted or not. Positions are upper bounds and every
+  // refusal is conservative. There is no check against the time left in the
+  // half-iteration. sx_itr stops elaboration when a correction admitted at
+  // the last read step could land after the end of its half-iteration.
   reg [LANES-1:0] admit_rk;
   reg [LANES-1:0] refuse_rk;
   reg [POS_W-1:0] xq_pos;
@@ -101,14 +130,13 @@ module sx_itr_adm #(
     admit_rk  = {LANES{1'b0}};
     refuse_rk = {LANES{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      xq_pos = {2'd0, xq_count[5*bank_rk[4*i+:4]+:5]} + SX_XQ_PUSH_MAX[POS_W-1:0] +
+      xq_pos = {2'd0, xq_count[5*bank_rk[4*i+:4]+:5]} + {2'd0, bank_prev_rk[RANK_W*i+:RANK_W]} +
           {2'd0, bank_rank_rk[RANK_W*i+:RANK_W]};
-      fq_pos = {3'd0, dat_fq_level[4*queue_rk[5*i+:5]+:4]} + SX_FQ_PUSH_MAX[POS_W-1:0] +
+      fq_pos = {3'd0, dat_fq_level[4*queue_rk[5*i+:5]+:4]} + {2'd0, queue_prev_rk[RANK_W*i+:RANK_W]} +
           {2'd0, queue_rank_rk[RANK_W*i+:RANK_W]};
-      xq_ok = (bank_rank_rk[RANK_W*i+:RANK_W] < SX_XQ_PUSH_MAX[RANK_W-1:0]) &&
+      xq_ok = (bank_rank_rk[RANK_W*i+:RANK_W] < XQ_PUSH_MAX[RANK_W-1:0]) &&
           (xq_pos < SX_XQ_DEPTH[POS_W-1:0]);
-      fq_ok = (queue_rank_rk[RANK_W*i+:RANK_W] < SX_FQ_PUSH_MAX[RANK_W-1:0]) &&
-          (fq_pos < SX_FQ_DEPTH[POS_W-1:0]);
+      fq_ok = fq_pos < SX_FQ_DEPTH[POS_W-1:0];
       admit_rk[i] = valid_rk[i] && xq_ok && fq_ok;
       refuse_rk[i] = valid_rk[i] && !(xq_ok && fq_ok);
     end

@@ -50,11 +50,11 @@ localparam SX_RX_START_TAIL  = SX_SYN_TAIL;
 localparam SX_RX_START_LAT   = SX_ALN_RX_LAT + 2;
 localparam SX_RX_FLUSH       = SX_RX_DEADLINE - SX_ALN_RX_LAT;
 
-// Correction queues
+// Correction queues. The write slots of a bank FIFO are set by DEC_ENGINES,
+// 1 in the low byte to 8 in the high byte.
 localparam SX_XQ_DEPTH       = 16;
-localparam SX_XQ_PUSH_MAX    = 6;
+localparam [63:0] SX_XQ_PUSH_TABLE = {8'd9, 8'd9, 8'd8, 8'd8, 8'd7, 8'd7, 8'd6, 8'd6};
 localparam SX_FQ_DEPTH       = 15;
-localparam SX_FQ_PUSH_MAX    = 5;
 
 // Syndrome RAM and flip queues
 localparam SX_SYN_RD_LAT     = 2;
