@@ -1,10 +1,11 @@
 // =============================================================================
-// sx_itr_adm_chk.sv : admission rank, push limits and room per lane
+// sx_itr_adm_chk.sv : admission rank, write slots and room per lane
 // =============================================================================
 
 module sx_itr_adm_chk #(
-    parameter LANES = 12,
-    parameter PAY_W = 61
+    parameter LANES       = 12,
+    parameter PAY_W       = 61,
+    parameter XQ_PUSH_MAX = 7
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -31,8 +32,7 @@ module sx_itr_adm_chk #(
   localparam int CHECK_XQ_ROOM = 0;
   localparam int CHECK_XQ_PUSH = 1;
   localparam int CHECK_FQ_ROOM = 2;
-  localparam int CHECK_FQ_PUSH = 3;
-  localparam int CHECKS        = 4;
+  localparam int CHECKS        = 3;
   // verilog_format: on
 
   default clocking cb @(posedge clk);
@@ -43,7 +43,8 @@ module sx_itr_adm_chk #(
   // Inputs as the admission stage saw them
   // ===========================================================================
 
-  // Requests two cycles before the decision, occupancies one
+  // Requests two cycles before the decision, occupancies one, and the
+  // requests and decisions of the cycle before as reserve
   logic [      LANES-1:0] valid_rank_q;
   logic [    LANES*4-1:0] bank_rank_q;
   logic [    LANES*5-1:0] queue_rank_q;
@@ -54,14 +55,23 @@ module sx_itr_adm_chk #(
   logic [LANES*PAY_W-1:0] pay_seen_q;
   logic [       16*5-1:0] count_seen_q;
   logic [       32*4-1:0] level_seen_q;
+  logic [      LANES-1:0] valid_prev_q;
+  logic [    LANES*4-1:0] bank_prev_q;
+  logic [    LANES*5-1:0] queue_prev_q;
+  logic [      LANES-1:0] admit_prev_q;
+  logic [    LANES*5-1:0] rank_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_rank_q <= '0;
       valid_seen_q <= '0;
+      valid_prev_q <= '0;
+      admit_prev_q <= '0;
     end else begin
       valid_rank_q <= adm_in_valid;
       valid_seen_q <= valid_rank_q;
+      valid_prev_q <= valid_seen_q;
+      admit_prev_q <= adm_out_valid;
     end
   end
 
@@ -74,6 +84,9 @@ module sx_itr_adm_chk #(
     pay_seen_q   <= pay_rank_q;
     count_seen_q <= xq_count;
     level_seen_q <= dat_fq_level;
+    bank_prev_q  <= bank_seen_q;
+    queue_prev_q <= queue_seen_q;
+    rank_prev_q  <= adm_out_rank;
   end
 
   // ===========================================================================
@@ -85,6 +98,10 @@ module sx_itr_adm_chk #(
   int queue_rank    [LANES];
   int bank_admitted [LANES];
   int queue_admitted[LANES];
+  int bank_prev     [LANES];
+  int queue_prev    [LANES];
+  int bank_slots    [LANES];
+  int queue_pushes  [LANES];
   int count         [LANES];
   int level         [LANES];
   int refused;
@@ -96,6 +113,10 @@ module sx_itr_adm_chk #(
       queue_rank[lane]     = 0;
       bank_admitted[lane]  = 0;
       queue_admitted[lane] = 0;
+      bank_prev[lane]      = 0;
+      queue_prev[lane]     = 0;
+      bank_slots[lane]     = 0;
+      queue_pushes[lane]   = 0;
       for (int other = 0; other < lane; other++) begin
         if (valid_seen_q[other] && bank_seen_q[4*other+:4] == bank_seen_q[4*lane+:4])
           bank_rank[lane]++;
@@ -106,6 +127,21 @@ module sx_itr_adm_chk #(
         if (adm_out_valid[other] && queue_seen_q[5*other+:5] == queue_seen_q[5*lane+:5])
           queue_admitted[lane]++;
       end
+
+      // Requests of the cycle before, and the FIFO slots and flip queue
+      // places their admitted lanes took
+      for (int other = 0; other < LANES; other++) begin
+        if (valid_prev_q[other] && bank_prev_q[4*other+:4] == bank_seen_q[4*lane+:4])
+          bank_prev[lane]++;
+        if (valid_prev_q[other] && queue_prev_q[5*other+:5] == queue_seen_q[5*lane+:5])
+          queue_prev[lane]++;
+        if (admit_prev_q[other] && bank_prev_q[4*other+:4] == bank_seen_q[4*lane+:4] &&
+            int'(rank_prev_q[5*other+:5]) + 1 > bank_slots[lane])
+          bank_slots[lane] = int'(rank_prev_q[5*other+:5]) + 1;
+        if (admit_prev_q[other] && queue_prev_q[5*other+:5] == queue_seen_q[5*lane+:5])
+          queue_pushes[lane]++;
+      end
+
       count[lane] = int'(count_seen_q[5*bank_seen_q[4*lane+:4]+:5]);
       level[lane] = int'(level_seen_q[4*queue_seen_q[5*lane+:5]+:4]);
       if (valid_seen_q[lane] && !adm_out_valid[lane]) refused++;
@@ -123,12 +159,11 @@ module sx_itr_adm_chk #(
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      margin[lane][CHECK_XQ_ROOM] = SX_XQ_DEPTH - 1 - (count[lane] + SX_XQ_PUSH_MAX +
+      margin[lane][CHECK_XQ_ROOM] = SX_XQ_DEPTH - 1 - (count[lane] + bank_prev[lane] +
                                                         bank_rank[lane]);
-      margin[lane][CHECK_XQ_PUSH] = SX_XQ_PUSH_MAX - 1 - bank_rank[lane];
-      margin[lane][CHECK_FQ_ROOM] = SX_FQ_DEPTH - 1 - (level[lane] + SX_FQ_PUSH_MAX +
+      margin[lane][CHECK_XQ_PUSH] = XQ_PUSH_MAX - 1 - bank_rank[lane];
+      margin[lane][CHECK_FQ_ROOM] = SX_FQ_DEPTH - 1 - (level[lane] + queue_prev[lane] +
                                                         queue_rank[lane]);
-      margin[lane][CHECK_FQ_PUSH] = SX_FQ_PUSH_MAX - 1 - queue_rank[lane];
       rule_admit[lane] = 1'b1;
       for (int check = 0; check < CHECKS; check++) begin
         if (margin[lane][check] < 0) rule_admit[lane] = 1'b0;
@@ -199,32 +234,55 @@ module sx_itr_adm_chk #(
 
     a_adm_limits :
     assert property (adm_out_valid[lane] |->
-                     bank_rank[lane] < SX_XQ_PUSH_MAX &&
-                     bank_admitted[lane] < SX_XQ_PUSH_MAX &&
-                     queue_admitted[lane] < SX_FQ_PUSH_MAX)
-    else $error("a_adm_limits: lane %0d over a push limit", lane);
+                     bank_rank[lane] < XQ_PUSH_MAX &&
+                     bank_admitted[lane] < XQ_PUSH_MAX)
+    else $error("a_adm_limits: lane %0d past the write slots", lane);
 
     a_adm_room :
     assert property (adm_out_valid[lane] |->
-                     count[lane] + SX_XQ_PUSH_MAX + bank_rank[lane] < SX_XQ_DEPTH &&
-                     level[lane] + SX_FQ_PUSH_MAX + queue_admitted[lane] < SX_FQ_DEPTH)
+                     count[lane] + bank_prev[lane] + bank_rank[lane] < SX_XQ_DEPTH &&
+                     level[lane] + queue_prev[lane] + queue_rank[lane] < SX_FQ_DEPTH)
     else
       $error(
-          "a_adm_room: lane %0d without room, count %0d level %0d", lane, count[lane], level[lane]
+          "a_adm_room: lane %0d without room, count %0d level %0d reserves %0d %0d",
+          lane,
+          count[lane],
+          level[lane],
+          bank_prev[lane],
+          queue_prev[lane]
+      );
+
+    // The places the lane takes behind the pushes of the cycle before
+    a_adm_place :
+    assert property (adm_out_valid[lane] |->
+                     bank_slots[lane] <= bank_prev[lane] &&
+                     queue_pushes[lane] <= queue_prev[lane] &&
+                     count[lane] + bank_slots[lane] + bank_rank[lane] < SX_XQ_DEPTH &&
+                     level[lane] + queue_pushes[lane] + queue_admitted[lane] < SX_FQ_DEPTH)
+    else
+      $error(
+          "a_adm_place: lane %0d count %0d slots %0d level %0d pushes %0d",
+          lane,
+          count[lane],
+          bank_slots[lane],
+          level[lane],
+          queue_pushes[lane]
       );
 
     a_adm_exact :
     assert property (valid_seen_q[lane] |-> adm_out_valid[lane] == rule_admit[lane])
     else
       $error(
-          "a_adm_exact: lane %0d %s, rule %s, count %0d level %0d ranks %0d %0d",
+          "a_adm_exact: lane %0d %s, rule %s, count %0d level %0d ranks %0d %0d reserves %0d %0d",
           lane,
           adm_out_valid[lane] ? "admitted" : "refused",
           rule_admit[lane] ? "admits" : "refuses",
           count[lane],
           level[lane],
           bank_rank[lane],
-          queue_rank[lane]
+          queue_rank[lane],
+          bank_prev[lane],
+          queue_prev[lane]
       );
 
   end
@@ -240,8 +298,9 @@ module sx_itr_adm_chk #(
 endmodule
 
 bind sx_itr_adm sx_itr_adm_chk #(
-    .LANES(LANES),
-    .PAY_W(PAY_W)
+    .LANES      (LANES),
+    .PAY_W      (PAY_W),
+    .XQ_PUSH_MAX(XQ_PUSH_MAX)
 ) u_sx_itr_adm_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -7,6 +7,7 @@ import argparse
 import collections
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 
@@ -96,6 +97,16 @@ def build_adm(build_root, jobs=8):
 # -----------------------------------------------------------------------------
 
 
+def xq_push_max(engines):
+    """Write slots of a bank FIFO at DEC_ENGINES engines, from SX_XQ_PUSH_TABLE,
+    whose low byte is the entry of one engine."""
+    with open(os.path.join(ROOT, "rtl", "include", "sx_params.vh")) as f:
+        table = re.search(r"SX_XQ_PUSH_TABLE\s*=\s*\{([^}]*)\}", f.read()).group(1)
+    entries = [int(v.split("'d")[1]) for v in table.split(",")][::-1]
+    return entries[min(max(engines, 1), 8) - 1]
+
+
+
 class Superframe:
     """Cycles are those at which sx_itr samples: ilv_sf_start at start, word
     2039 at last and the decision at end."""
@@ -125,22 +136,29 @@ class Superframe:
         return min(self.end, t0 + ref.RX_FLUSH + ALN_LAT) + 1
 
 
-def same_bank_errors(rows, bank, queues):
-    """Three errors in each given row, all crossing into one slope bank."""
+def bank_fill_errors(rows, fills, queues):
+    """Errors of rows read in one step, at most three a row, crossing into
+    each (bank, count) of fills in turn. No flip queue takes more than two."""
     errors = set()
+    targets = list(fills)
     for i in rows:
         picked = 0
         for j in range(1019, 63, -1):
+            if not targets or picked == 3:
+                break
+            bank, count = targets[0]
             if ref.slope_row(i, j) % 16 != bank:
                 continue
             q = ref.flip_queue(ref.data_address(i, j)[0])
-            if queues[q]:
+            if queues[q] == 2:
                 continue
             queues[q] += 1
             errors.add((i, j))
             picked += 1
-            if picked == 3:
-                break
+            targets[0] = (bank, count - 1)
+            if count == 1:
+                targets.pop(0)
+    assert not targets, f"rows {list(rows)} cannot fill {fills}"
     return errors
 
 
@@ -197,13 +215,18 @@ def scenario(name, iterations, engines, rows):
         sfs.append(Superframe(ref.random_errors(rng, 1e-3), 1, 32,
                               FIRST_START + 2 * SF_PITCH))
     elif name == "bank":
-        # Two rows a bank, so one cycle pushes exactly SX_XQ_PUSH_MAX into each
+        # The corrections of one read step fill the write slots of one bank
+        # FIFO after another, so one cycle pushes into every slot of a bank
+        slots = xq_push_max(engines)
         queues = collections.Counter()
         errors = set()
-        for pair in range(engines // 2):
-            errors |= same_bank_errors((2 * pair, 2 * pair + 1), (5 + 4 * pair) % 16, queues)
-            errors |= same_bank_errors((300 + 2 * pair, 301 + 2 * pair), (7 + 4 * pair) % 16,
-                                     queues)
+        for first, bank in ((0, 5), (300, 7)):
+            fills = []
+            left = 3 * engines
+            while left:
+                fills.append(((bank + 4 * len(fills)) % 16, min(slots, left)))
+                left -= fills[-1][1]
+            errors |= bank_fill_errors(range(first, first + engines), fills, queues)
         sfs.append(Superframe(errors, 0, 0, FIRST_START))
     elif name == "burst":
         sfs.append(Superframe(burst_errors(range(0, 256)), 0, 0, FIRST_START, load="burst"))
@@ -307,10 +330,14 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
         pushed, landed = int(stat[0][0]), int(stat[0][1])
         tally.check(f"{tag} every flip landed once", pushed == landed, f"{pushed} {landed}")
 
-    limit = [int(v) for v in out.get("LIMIT", [["-1"] * 9])[0]]
+    limit = [int(v) for v in out.get("LIMIT", [["-1"] * 7])[0]]
     print(f"  {tag}: least time left at an offer {limit[0]}, offers at the limits "
-          f"(admitted, refused): FIFO room {limit[1:3]}, FIFO push limit {limit[3:5]}, "
-          f"flip queue room {limit[5:7]}, flip queue push limit {limit[7:9]}")
+          f"(admitted, refused): FIFO room {limit[1:3]}, FIFO write slots {limit[3:5]}, "
+          f"flip queue room {limit[5:7]}")
+    if name == "bank":
+        slots_full = int(out.get("SLOTS", [["0"]])[0][0])
+        tally.check(f"{tag} every write slot of a bank FIFO filled in one cycle", slots_full > 0,
+                    f"{slots_full}")
     if name == "limit":
         tally.check(f"{tag} FIFO room limit reached on both sides", limit[1] > 0 and limit[2] > 0,
                     f"{limit[1:3]}")

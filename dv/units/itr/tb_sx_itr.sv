@@ -282,12 +282,18 @@ module tb_sx_itr #(
   flip_t fq[32][$];
   int    fq_timer[32];
   int    fq_rank[32];
+  int    fq_level_prev[32];
+  int    fq_pushes_prev[32];
   int    fq_max_level = 0;
   int    flips_pushed = 0;
   int    flips_landed = 0;
 
   initial begin
-    for (int m = 0; m < 32; m++) fq_timer[m] = 0;
+    for (int m = 0; m < 32; m++) begin
+      fq_timer[m]       = 0;
+      fq_level_prev[m]  = 0;
+      fq_pushes_prev[m] = 0;
+    end
     dat_fq_level = '0;
   end
 
@@ -316,7 +322,8 @@ module tb_sx_itr #(
         m        = 2 * (f.word >> 7) + (f.word & 1);
         f.bound  = cyc + SX_FLIP_LAT + SX_FLIP_CYCLES * (dat_fq_level[4*m+:4] + fq_rank[m]);
         if (f.word >= SX_SF_WORDS) error("flip word out of range");
-        if (fq_rank[m] >= SX_FQ_PUSH_MAX) error($sformatf("push limit on queue %0d", m));
+        if (fq_level_prev[m] + fq_pushes_prev[m] + fq_rank[m] >= SX_FQ_DEPTH)
+          error($sformatf("queue %0d pushed past the room left the cycle before", m));
         fq_rank[m]++;
         fq[m].push_back(f);
         flips_pushed++;
@@ -324,6 +331,8 @@ module tb_sx_itr #(
       end
     end
     for (int m = 0; m < 32; m++) begin
+      fq_level_prev[m]  = dat_fq_level[4*m+:4];
+      fq_pushes_prev[m] = fq_rank[m];
       dat_fq_level[4*m+:4] <= 4'(fq[m].size());
       if (fq[m].size() > fq_max_level) fq_max_level = fq[m].size();
     end
@@ -349,22 +358,36 @@ module tb_sx_itr #(
     end
   end
 
+  // Cycles in which a bank FIFO fills every write slot
+  int slots_full[SX_BANKS];
+
+  for (genvar bank = 0; bank < SX_BANKS; bank++) begin : g_slots
+    initial slots_full[bank] = 0;
+
+    always @(posedge clk) begin
+      if (rst_n && dut.g_xq[bank].u_xq.slot_used == 5'(dut.g_xq[bank].u_xq.PUSH_MAX))
+        slots_full[bank]++;
+    end
+  end
+
   task automatic finish_run();
+    int slots_full_total;
     for (int m = 0; m < 32; m++) begin
       if (fq[m].size() != 0) error("flips still queued at the end");
     end
+    slots_full_total = 0;
+    for (int bank = 0; bank < SX_BANKS; bank++) slots_full_total += slots_full[bank];
     $fdisplay(out_fd, "STAT %0d %0d %0d %0d", flips_pushed, flips_landed, fq_max_level, errors);
+    $fdisplay(out_fd, "SLOTS %0d", slots_full_total);
     // Offers at each admission limit and the least time left at any offer
-    $fdisplay(out_fd, "LIMIT %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+    $fdisplay(out_fd, "LIMIT %0d %0d %0d %0d %0d %0d %0d",
               dut.u_sx_itr_chk.least_left,
               dut.u_adm.u_sx_itr_adm_chk.edge_admitted[0],
               dut.u_adm.u_sx_itr_adm_chk.edge_refused[0],
               dut.u_adm.u_sx_itr_adm_chk.edge_admitted[1],
               dut.u_adm.u_sx_itr_adm_chk.edge_refused[1],
               dut.u_adm.u_sx_itr_adm_chk.edge_admitted[2],
-              dut.u_adm.u_sx_itr_adm_chk.edge_refused[2],
-              dut.u_adm.u_sx_itr_adm_chk.edge_admitted[3],
-              dut.u_adm.u_sx_itr_adm_chk.edge_refused[3]);
+              dut.u_adm.u_sx_itr_adm_chk.edge_refused[2]);
     $fclose(out_fd);
     $finish;
   endtask

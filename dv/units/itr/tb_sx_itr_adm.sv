@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sx_itr_adm.sv : admission at its room and push limits
+// tb_sx_itr_adm.sv : admission at its room and write slot limits
 // =============================================================================
 
 module tb_sx_itr_adm;
@@ -12,15 +12,12 @@ module tb_sx_itr_adm;
   localparam int PAY_W         = 61;
   localparam int RANK_W        = 5;
   localparam int RANDOM_CYCLES = 20000;
+  localparam int ENG_INDEX     = LANES / 3 - 1;
+  localparam int XQ_PUSH_MAX   = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
   // verilog_format: on
 
   // Limits in the order of the checker tallies
-  localparam string LIMIT_NAME[4] = '{
-      "FIFO room",
-      "FIFO push limit",
-      "flip queue room",
-      "flip queue push limit"
-  };
+  localparam string LIMIT_NAME[3] = '{"FIFO room", "FIFO write slots", "flip queue room"};
 
   // ===========================================================================
   // Clock, reset and device
@@ -44,8 +41,9 @@ module tb_sx_itr_adm;
   wire  [            4:0] adm_drop_cnt;
 
   sx_itr_adm #(
-      .LANES(LANES),
-      .PAY_W(PAY_W)
+      .LANES      (LANES),
+      .PAY_W      (PAY_W),
+      .XQ_PUSH_MAX(XQ_PUSH_MAX)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -67,7 +65,8 @@ module tb_sx_itr_adm;
   // ===========================================================================
 
   // One offer is the requests of a cycle and the occupancies that the
-  // admission stage sees one cycle later
+  // admission stage sees one cycle later. Offers are driven on consecutive
+  // cycles, so the offer before is the reserve of each.
   typedef struct {
     string           label;
     bit [LANES-1:0]  valid;
@@ -100,104 +99,191 @@ module tb_sx_itr_adm;
   // Admission rule of the specification
   // ===========================================================================
 
-  function automatic bit rule(offer_t offer, int lane);
+  // The reserves count every valid lane of the offer before, admitted or not
+  function automatic bit rule(offer_t previous, offer_t offer, int lane);
     int bank_rank;
     int queue_rank;
+    int bank_prev;
+    int queue_prev;
     int xq_place;
     int fq_place;
     bank_rank  = 0;
     queue_rank = 0;
+    bank_prev  = 0;
+    queue_prev = 0;
     for (int other = 0; other < lane; other++) begin
       if (offer.valid[other] && offer.bank[other] == offer.bank[lane]) bank_rank++;
       if (offer.valid[other] && offer.queue[other] == offer.queue[lane]) queue_rank++;
     end
-    xq_place = offer.count[offer.bank[lane]] + SX_XQ_PUSH_MAX + bank_rank;
-    fq_place = offer.level[offer.queue[lane]] + SX_FQ_PUSH_MAX + queue_rank;
-    return offer.valid[lane] && bank_rank < SX_XQ_PUSH_MAX && xq_place < SX_XQ_DEPTH &&
-        queue_rank < SX_FQ_PUSH_MAX && fq_place < SX_FQ_DEPTH;
+    for (int other = 0; other < LANES; other++) begin
+      if (previous.valid[other] && previous.bank[other] == offer.bank[lane]) bank_prev++;
+      if (previous.valid[other] && previous.queue[other] == offer.queue[lane]) queue_prev++;
+    end
+    xq_place = offer.count[offer.bank[lane]] + bank_prev + bank_rank;
+    fq_place = offer.level[offer.queue[lane]] + queue_prev + queue_rank;
+    return offer.valid[lane] && bank_rank < XQ_PUSH_MAX && xq_place < SX_XQ_DEPTH &&
+        fq_place < SX_FQ_DEPTH;
   endfunction
 
   // ===========================================================================
   // Directed cases
   // ===========================================================================
 
+  // A case is an offer and the offer of the cycle before it, which is idle
+  // unless the case sets a reserve
+  function automatic void add_case(offer_t previous, offer_t offer);
+    offers.push_back(previous);
+    offers.push_back(offer);
+  endfunction
+
+  // k requests of the cycle before on one bank or one queue. Their other
+  // fields stay clear of the lanes of the case.
+  function automatic offer_t reserve(string label, int requests, int bank, int queue);
+    offer_t previous;
+    previous = blank({label, " before"});
+    for (int lane = 0; lane < requests; lane++) begin
+      previous.valid[lane] = 1'b1;
+      previous.bank[lane]  = (bank >= 0) ? bank : 15 - lane % 4;
+      previous.queue[lane] = (queue >= 0) ? queue : 31 - lane % 4;
+    end
+    return previous;
+  endfunction
+
   // Each case puts one lane at one check's limit, with every other check
   // passing, on the last admitting value and on the first refusing value.
   // Lanes ahead of the target share its bank or queue so that it has rank r.
   function automatic void directed();
+    offer_t previous;
     offer_t offer;
+    string  side_name;
 
-    // Correction FIFO room, rank 0 to 5, count at the limit
-    for (int rank = 0; rank < SX_XQ_PUSH_MAX; rank++) begin
-      for (int side = 0; side < 2; side++) begin
-        offer = blank($sformatf("fifo room rank %0d %s", rank, side ? "refused" : "admitted"));
-        for (int lane = 0; lane <= rank; lane++) begin
-          offer.valid[lane] = 1'b1;
-          offer.bank[lane]  = 7;
+    // Correction FIFO room, every rank below the write slots, count at the
+    // limit, with no reserve and with k requests to the bank the cycle
+    // before (past the write slots too, so refused requests count)
+    for (int requests = 0; requests <= LANES; requests++) begin
+      for (int rank = 0; rank < XQ_PUSH_MAX; rank++) begin
+        if (requests + rank > SX_XQ_DEPTH - 1) continue;
+        for (int side = 0; side < 2; side++) begin
+          side_name = side ? "refused" : "admitted";
+          offer = blank($sformatf("fifo room reserve %0d rank %0d %s", requests, rank, side_name));
+          for (int lane = 0; lane <= rank; lane++) begin
+            offer.valid[lane] = 1'b1;
+            offer.bank[lane]  = 7;
+          end
+          offer.count[7]     = SX_XQ_DEPTH - 1 - requests - rank + side;
+          offer.target       = rank;
+          offer.target_admit = !side;
+          add_case(reserve(offer.label, requests, 7, -1), offer);
         end
-        offer.count[7]     = SX_XQ_DEPTH - 1 - SX_XQ_PUSH_MAX - rank + side;
-        offer.target       = rank;
-        offer.target_admit = !side;
-        offers.push_back(offer);
       end
     end
 
-    // Flip queue room, queue rank 0 to 4, level at the limit
-    for (int rank = 0; rank < SX_FQ_PUSH_MAX; rank++) begin
-      for (int side = 0; side < 2; side++) begin
-        offer = blank($sformatf("flip queue room rank %0d %s", rank,
-                                side ? "refused" : "admitted"));
-        for (int lane = 0; lane <= rank; lane++) begin
-          offer.valid[lane] = 1'b1;
-          offer.queue[lane] = 19;
+    // Flip queue room, every rank the lanes allow, level at the limit, with
+    // no reserve and with k requests to the queue the cycle before
+    for (int requests = 0; requests <= LANES; requests++) begin
+      for (int rank = 0; rank < LANES; rank++) begin
+        if (requests + rank > SX_FQ_DEPTH - 1) continue;
+        for (int side = 0; side < 2; side++) begin
+          side_name = side ? "refused" : "admitted";
+          offer = blank($sformatf("flip queue room reserve %0d rank %0d %s", requests, rank,
+                                  side_name));
+          for (int lane = 0; lane <= rank; lane++) begin
+            offer.valid[lane] = 1'b1;
+            offer.queue[lane] = 19;
+          end
+          offer.level[19]    = SX_FQ_DEPTH - 1 - requests - rank + side;
+          offer.target       = rank;
+          offer.target_admit = !side;
+          add_case(reserve(offer.label, requests, -1, 19), offer);
         end
-        offer.level[19]    = SX_FQ_DEPTH - 1 - SX_FQ_PUSH_MAX - rank + side;
-        offer.target       = rank;
-        offer.target_admit = !side;
-        offers.push_back(offer);
       end
     end
 
-    // Push limits, with an empty FIFO and queue: the last admitted rank and
-    // the first refused one
+    // Write slots, with an empty FIFO: the last admitted rank and the first
+    // refused one
     for (int side = 0; side < 2; side++) begin
-      offer = blank($sformatf("fifo push limit %s", side ? "refused" : "admitted"));
-      for (int lane = 0; lane < SX_XQ_PUSH_MAX + side; lane++) begin
+      offer = blank($sformatf("fifo write slots %s", side ? "refused" : "admitted"));
+      for (int lane = 0; lane < XQ_PUSH_MAX + side; lane++) begin
         offer.valid[lane] = 1'b1;
         offer.bank[lane]  = 2;
       end
-      offer.target       = SX_XQ_PUSH_MAX - 1 + side;
+      offer.target       = XQ_PUSH_MAX - 1 + side;
       offer.target_admit = !side;
-      offers.push_back(offer);
+      add_case(blank({offer.label, " before"}), offer);
     end
-    for (int side = 0; side < 2; side++) begin
-      offer = blank($sformatf("flip queue push limit %s", side ? "refused" : "admitted"));
-      for (int lane = 0; lane < SX_FQ_PUSH_MAX + side; lane++) begin
+
+    // Six lanes and more on one empty flip queue with nothing requested the
+    // cycle before, every one admitted
+    for (int lanes = 6; lanes <= LANES; lanes++) begin
+      offer = blank($sformatf("flip queue takes %0d lanes", lanes));
+      for (int lane = 0; lane < lanes; lane++) begin
         offer.valid[lane] = 1'b1;
         offer.queue[lane] = 3;
       end
-      offer.target       = SX_FQ_PUSH_MAX - 1 + side;
-      offer.target_admit = !side;
-      offers.push_back(offer);
+      offer.target       = lanes - 1;
+      offer.target_admit = 1'b1;
+      add_case(blank({offer.label, " before"}), offer);
     end
 
-    // Every lane at both room limits in one cycle. On the refusing side the
-    // even lanes find their FIFO one over the limit and the odd lanes their
-    // flip queue.
-    for (int side = 0; side < 2; side++) begin
-      offer = blank($sformatf("all lanes at both room limits %s", side ? "refused" : "admitted"));
-      offer.valid = '1;
-      for (int lane = 0; lane < LANES; lane++) begin
-        offer.bank[lane]      = lane;
-        offer.queue[lane]     = 2 * lane + 1;
-        offer.count[lane]     = SX_XQ_DEPTH - 1 - SX_XQ_PUSH_MAX + (side && lane % 2 == 0);
-        offer.level[2*lane+1] = SX_FQ_DEPTH - 1 - SX_FQ_PUSH_MAX + (side && lane % 2 == 1);
+    // Every lane on one empty flip queue behind k requests to it the cycle
+    // before, ranks below SX_FQ_DEPTH - k admitted and the rest refused
+    for (int requests = 1; requests <= LANES; requests++) begin
+      for (int side = 0; side < 2; side++) begin
+        if (SX_FQ_DEPTH - 1 - requests + side >= LANES) continue;
+        offer = blank($sformatf("flip queue %0d lanes behind %0d requests %s", LANES, requests,
+                                side ? "refused" : "admitted"));
+        offer.valid = '1;
+        for (int lane = 0; lane < LANES; lane++) offer.queue[lane] = 3;
+        offer.target       = SX_FQ_DEPTH - 1 - requests + side;
+        offer.target_admit = !side;
+        add_case(reserve(offer.label, requests, -1, 3), offer);
       end
-      offers.push_back(offer);
+    end
+
+    // A reserve of requests that were all refused themselves
+    for (int side = 0; side < 2; side++) begin
+      previous = reserve("refused reserve", 6, -1, 5);
+      previous.level[5] = SX_FQ_DEPTH;
+      offer = blank($sformatf("flip queue behind 6 refused requests %s",
+                              side ? "refused" : "admitted"));
+      for (int lane = 0; lane <= 2; lane++) begin
+        offer.valid[lane] = 1'b1;
+        offer.queue[lane] = 5;
+      end
+      offer.level[5]     = SX_FQ_DEPTH - 1 - 6 - 2 + side;
+      offer.target       = 2;
+      offer.target_admit = !side;
+      add_case(previous, offer);
+    end
+
+    // Every lane at both room limits in one cycle, with no reserve and behind
+    // one request to each bank and queue. On the refusing side the even lanes
+    // find their FIFO one over the limit and the odd lanes their flip queue.
+    for (int requests = 0; requests < 2; requests++) begin
+      for (int side = 0; side < 2; side++) begin
+        offer = blank($sformatf("all lanes at both room limits reserve %0d %s", requests,
+                                side ? "refused" : "admitted"));
+        offer.valid = '1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          offer.bank[lane]      = lane;
+          offer.queue[lane]     = 2 * lane + 1;
+          offer.count[lane]     = SX_XQ_DEPTH - 1 - requests + (side && lane % 2 == 0);
+          offer.level[2*lane+1] = SX_FQ_DEPTH - 1 - requests + (side && lane % 2 == 1);
+        end
+        previous = blank({offer.label, " before"});
+        if (requests != 0) begin
+          previous.valid = '1;
+          for (int lane = 0; lane < LANES; lane++) begin
+            previous.bank[lane]  = lane;
+            previous.queue[lane] = 2 * lane + 1;
+          end
+        end
+        add_case(previous, offer);
+      end
     end
   endfunction
 
-  // Random offers near the limits
+  // Random offers near the limits, each the reserve of the next
   function automatic void random_offers(int cycles);
     offer_t offer;
     for (int n = 0; n < cycles; n++) begin
@@ -233,12 +319,12 @@ module tb_sx_itr_adm;
   // decision out after edge n + 2 and refusal count after edge n + 3
   int refused_of[$];
 
-  task automatic compare_decision(offer_t offer);
+  task automatic compare_decision(offer_t previous, offer_t offer);
     int refused_now;
     refused_now = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       bit expect_admit;
-      expect_admit = rule(offer, lane);
+      expect_admit = rule(previous, offer, lane);
       check(adm_out_valid[lane] === expect_admit, offer.label, $sformatf(
             "lane %0d %s, expected %s", lane, adm_out_valid[lane] ? "admitted" : "refused",
             expect_admit ? "admitted" : "refused"));
@@ -249,7 +335,7 @@ module tb_sx_itr_adm;
               $sformatf("lane %0d payload or bank", lane));
     end
     if (offer.target >= 0)
-      check(rule(offer, offer.target) == offer.target_admit, {offer.label, " case"},
+      check(rule(previous, offer, offer.target) == offer.target_admit, {offer.label, " case"},
             "the case is not on its intended side of the limit");
     refused_of.push_back(refused_now);
   endtask
@@ -290,14 +376,14 @@ module tb_sx_itr_adm;
       else drive(idle, 1'b0);
       if (n >= 1 && n <= total) occupancies(offers[n-1]);
       else occupancies(idle);
-      if (n >= 2 && n < total + 2) compare_decision(offers[n-2]);
+      if (n >= 2 && n < total + 2) compare_decision(n >= 3 ? offers[n-3] : idle, offers[n-2]);
       if (n >= 3 && n < total + 3)
         check(int'(adm_drop_cnt) == refused_of[n-3], {offers[n-3].label, " count"},
               $sformatf("drop count %0d, %0d refused", adm_drop_cnt, refused_of[n-3]));
     end
 
     // Every limit reached on both sides, as the bound checker counted it
-    for (int check_index = 0; check_index < 4; check_index++) begin
+    for (int check_index = 0; check_index < 3; check_index++) begin
       check(dut.u_sx_itr_adm_chk.edge_admitted[check_index] > 0 &&
             dut.u_sx_itr_adm_chk.edge_refused[check_index] > 0,
             {LIMIT_NAME[check_index], " reached"}, $sformatf(
