@@ -1,10 +1,11 @@
 [tasks]
-prove
+prove prove_task
+lanes15 prove_task
 cover
 
 [options]
-prove: mode prove
-prove: depth 2
+prove_task: mode prove
+prove_task: depth 2
 cover: mode cover
 cover: depth 16
 timeout 1200
@@ -13,7 +14,8 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv
+prove: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=8
+lanes15: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=15
 cover: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv
 prep -top sx_dat_fq_fv
 memory_map

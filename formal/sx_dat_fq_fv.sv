@@ -3,7 +3,7 @@
 // =============================================================================
 
 module sx_dat_fq_fv #(
-    parameter NF         = 5,
+    parameter NF         = 15,
     parameter WORD_W     = 2,
     parameter PAIR_W     = 1,
     parameter BIT_W      = 1,
@@ -30,7 +30,7 @@ module sx_dat_fq_fv #(
 
   // verilog_format: off
   localparam ROW_W    = 6;
-  localparam RANK_W   = 3;
+  localparam RANK_W   = 4;
   localparam LEVEL_W  = 4;
   localparam ENTRY_W  = PAIR_W + ROW_W + BIT_W + 1;
   localparam DEPTH    = SX_FQ_DEPTH;
@@ -163,14 +163,16 @@ module sx_dat_fq_fv #(
   // Legal inputs
   // ===========================================================================
 
-  // Admission limits the pushes of one queue a cycle and checks room against
-  // the level of the previous cycle with a reserve of SX_FQ_PUSH_MAX. The
-  // address plan keeps the stream off a macro while it takes a flip.
+  // Admission checks room against the level of the previous cycle with the
+  // pushes of that cycle as reserve. The address plan keeps the stream off a
+  // macro while it takes a flip.
   logic [LEVEL_W-1:0] level_prev_q;
+  logic [        3:0] push_prev_q;
   logic               flip_req_prev_q;
 
   always @(posedge clk) begin
     level_prev_q    <= rst_n ? fq_level : {LEVEL_W{1'b0}};
+    push_prev_q     <= rst_n ? push_count : 4'd0;
     flip_req_prev_q <= rst_n && fq_rd_req;
   end
 
@@ -178,9 +180,8 @@ module sx_dat_fq_fv #(
     if (!rst_n) begin
       assume (flip_valid == {NF{1'b0}});
     end
-    assume (push_count <= SX_FQ_PUSH_MAX);
     if (push_count != 4'd0) begin
-      assume (level_prev_q + SX_FQ_PUSH_MAX + push_count - 1 < DEPTH);
+      assume (level_prev_q + push_prev_q + push_count <= DEPTH);
     end
     assume (rdout_req + direct_req + buffer_req <= 1);
     if (fq_rd_req || flip_req_prev_q) begin
@@ -493,7 +494,7 @@ module sx_dat_fq_fv #(
     if (rst_n) begin
       // Queue bookkeeping
       a_level_split : assert (fq_level == u_fq.fq_stored_q + lane_count);
-      a_level_step : assert (fq_level <= level_prev_q + SX_FQ_PUSH_MAX);
+      a_level_step : assert (fq_level <= level_prev_q + push_prev_q);
       a_head_range : assert (u_fq.fq_head_q < DEPTH && u_fq.fq_tail_q < DEPTH);
       a_tail :
       assert (u_fq.fq_tail_q == (tail_expect >= DEPTH ? tail_expect - DEPTH : tail_expect));
@@ -573,6 +574,11 @@ module sx_dat_fq_fv #(
     if (rst_n) begin
       c_order : cover (b_after_a_q && state_b_q == TR_LAND && age_b_q > 8);
       c_rdout : cover (ref_expect_valid_q && ref_flipped_q);
+      c_many_pushes : cover (push_count > 4'd5);
+      c_fill : cover (push_count == DEPTH);
+      c_reserve_full :
+      cover (push_count != 4'd0 && push_prev_q != 4'd0 &&
+             level_prev_q + push_prev_q + push_count == DEPTH);
     end
   end
 

@@ -37,6 +37,7 @@ proofs=(
 # Shipped sizes, too slow for the main table
 long=(
   "sx_itr_xq lanes12"
+  "sx_dat_fq lanes15"
   "sx_dat_dly g16_trim8"
   "sx_itr_xq width41"
   "sx_lif_dsk_frame cover"

@@ -99,11 +99,16 @@ module sx_dat_fq_chk (
 
   assign fq_level_next = 6'(fq_level_q) + 6'(fq_push_count) - 6'(fq_pop);
 
-  a_push_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_push_count <= SX_FQ_PUSH_MAX)
+  // Pushes of a cycle fit the room left by the level and the pushes of the
+  // cycle before, which is what admission checks
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 fq_push_count != 0 |->
+                   6'($past(fq_level_q)) + 6'($past(fq_push_count)) + 6'(fq_push_count) <=
+                   SX_FQ_DEPTH)
   else begin
     sx_dat_chk_pkg::failures++;
-    $error("a_push_limit");
+    $error("a_push_room: %0d pushes after level %0d and %0d pushes", fq_push_count,
+           $past(fq_level_q), $past(fq_push_count));
   end
 
   a_no_overflow :

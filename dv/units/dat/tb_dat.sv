@@ -151,8 +151,15 @@ module tb_dat;
   int unsigned         flip_rate;
   bit                  gen_stop_mid;
   int unsigned         repeat_rate;
+  bit                  one_queue;
   logic        [ 10:0] last_flip_word  [    NF];
   logic                last_flip_valid [    NF];
+
+  // Level and pushes of each flip queue in the cycle before, and the cycles
+  // that pushed more than five flips into one queue
+  int unsigned         level_prev      [QUEUES];
+  int unsigned         pushes_prev     [QUEUES];
+  int unsigned         wide_pushes;
 
   function automatic void ref_clear();
     edge_count = 0;
@@ -251,6 +258,8 @@ module tb_dat;
     int unsigned pushes    [QUEUES];
     int          sf;
     int unsigned word;
+    int unsigned first_word;
+    int          first_queue;
     int unsigned queue;
     int unsigned level;
     int unsigned bit_index;
@@ -277,6 +286,8 @@ module tb_dat;
     end
     itr_flip_base = sf_list[sf].base[5:0];
 
+    first_word  = 0;
+    first_queue = -1;
     for (int lane = 0; lane < NF; lane++) begin
       if (rnd_below(1000) >= flip_rate) begin
         last_flip_valid[lane] = 0;
@@ -288,9 +299,21 @@ module tb_dat;
           word = itr_flip_word[(lane-1)*11+:11];
         else if (last_flip_valid[lane]) word = last_flip_word[lane];
       end
+
+      // Every lane into the queue of the first one
+      if (one_queue && first_queue >= 0) begin
+        word = PAIR_WORDS * (first_queue / 2) + 2 * rnd_below(PAIR_WORDS / 2) + first_queue % 2;
+        if (word >= SF_WORDS) word = first_word;
+      end
       queue = 2 * (word / PAIR_WORDS) + (word % 2);
+      if (first_queue < 0) begin
+        first_word  = word;
+        first_queue = queue;
+      end
+
+      // Room left by the level and the pushes of the cycle before
       level = dat_fq_level[queue*4+:4];
-      if (pushes[queue] >= SX_FQ_PUSH_MAX || level + pushes[queue] >= SX_FQ_DEPTH) begin
+      if (level_prev[queue] + pushes_prev[queue] + pushes[queue] >= SX_FQ_DEPTH) begin
         last_flip_valid[lane] = 0;
         continue;
       end
@@ -312,6 +335,26 @@ module tb_dat;
       flips_issued++;
       last_flip_valid[lane] = 1;
       last_flip_word[lane]  = word[10:0];
+    end
+  endfunction
+
+  // Pushes of the flips set for the next edge
+  function automatic void note_pushes();
+    int unsigned word;
+    int unsigned queue;
+    for (int q = 0; q < QUEUES; q++) begin
+      level_prev[q]  = dat_fq_level[q*4+:4];
+      pushes_prev[q] = 0;
+    end
+    for (int lane = 0; lane < NF; lane++) begin
+      if (itr_flip_valid[lane]) begin
+        word  = itr_flip_word[lane*11+:11];
+        queue = 2 * (word / PAIR_WORDS) + (word % 2);
+        pushes_prev[queue]++;
+      end
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      if (pushes_prev[q] > 5) wide_pushes++;
     end
   endfunction
 
@@ -389,6 +432,7 @@ module tb_dat;
     CMD_PATTERN,
     CMD_FLIPS,
     CMD_STOP_MID,
+    CMD_ONE_QUEUE,
     CMD_LEFTOVERS,
     CMD_END
   } cmd_kind_t;
@@ -500,6 +544,10 @@ module tb_dat;
           gen_stop_mid = cmd_list[0].arg != 0;
           void'(cmd_list.pop_front());
         end
+        CMD_ONE_QUEUE: begin
+          one_queue = cmd_list[0].arg != 0;
+          void'(cmd_list.pop_front());
+        end
         CMD_LEFTOVERS: begin
           check_leftovers();
           void'(cmd_list.pop_front());
@@ -512,6 +560,7 @@ module tb_dat;
         end
       endcase
     end
+    note_pushes();
   end
 
   // ===========================================================================
@@ -537,6 +586,8 @@ module tb_dat;
     gen_stop_mid = 0;
     flip_rate = 0;
     repeat_rate = 0;
+    one_queue = 0;
+    wide_pushes = 0;
     push(CMD_RESET);
   endfunction
 
@@ -575,7 +626,7 @@ module tb_dat;
     cmd_reset_wait = 0;
     cmd_started = 0;
 
-    for (int test = 0; test < 8; test++) begin
+    for (int test = 0; test < 9; test++) begin
       case (test)
 
         // Stream delay with the three valid patterns
@@ -641,6 +692,19 @@ module tb_dat;
           push_drain();
         end
 
+        // Every lane into one flip queue, so that a queue takes as many
+        // flips in one cycle as its room allows
+        7: begin
+          name = "flip_one_queue";
+          begin_test(name, 32'h5EED_0009);
+          push(CMD_FLIPS, 1000, 0);
+          push(CMD_ONE_QUEUE, 0, 1);
+          push(CMD_WORDS, 200);
+          repeat (2) push(CMD_WORDS_SF, SF_WORDS);
+          push(CMD_ONE_QUEUE, 0, 0);
+          push_drain();
+        end
+
         // Reset with a superframe open and flips in flight, then a word on
         // the first edge after release
         default: begin
@@ -673,6 +737,11 @@ module tb_dat;
         4: end_test(name, 6 * SF_WORDS, 1000, 6);
         5: end_test(name, 6 * SF_WORDS, 1000, 6);
         6: end_test(name, 3 * SF_WORDS, 3000, 3);
+        7: begin
+          if (wide_pushes == 0) fail("no cycle pushed more than five flips into one queue");
+          $display("  %0d queue pushes of more than five flips", wide_pushes);
+          end_test(name, 2 * SF_WORDS, 3000, 2);
+        end
         default: end_test(name, SF_WORDS + 250, 100, 1);
       endcase
     end
