@@ -14,7 +14,7 @@ cover: depth 48
 timeout 1800
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 cross: read_slang -D FORMAL -D SX_ITR_FV_CROSS -I. sx_itr.v sx_itr_sched_contract.sv sx_itr_sched_cut.sv sx_itr_map.v sx_itr_adm.v sx_itr_xq_cut.sv sx_itr_xq_contract.sv sx_itr_scan.v sx_bdc_cut.sv sx_itr_fv.sv --top sx_itr_fv

@@ -39,7 +39,8 @@ module sx_itr_fv #(
   // Cycles from a read step to each valid stage of the correction pipeline
   localparam OFFER       = 19;
   localparam DEPTH       = SX_XQ_DEPTH;
-  localparam PUSH_MAX    = SX_XQ_PUSH_MAX;
+  localparam ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam PUSH_MAX    = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
   localparam XQ_APPLY    = 6;
   localparam FQ_APPLY    = SX_FLIP_LAT + 2;
   // Least time left at an offer for which no slack check can refuse
@@ -637,31 +638,77 @@ module sx_itr_fv #(
     end
   endgenerate
 
-  // The rank stage holds the ranks of its requests, and every admitted lane
-  // passed the rule against the occupancy and time left of the cycle before
+  // Reserve of each decision and slots taken by the pushes of each bank in
+  // the cycle before
+  logic [NF*5-1:0] reserve_ad_q;
+  logic [16*5-1:0] slots;
+  logic [16*5-1:0] slots_prev_q;
+
+  always @* begin : p_slots
+    integer lane;
+
+    slots = {16 * 5{1'b0}};
+    for (lane = 0; lane < NF; lane = lane + 1) begin
+      if (adm_valid[lane] && adm_rank[5*lane+:5] >= slots[5*adm_bank[4*lane+:4]+:5]) begin
+        slots[5*adm_bank[4*lane+:4]+:5] = adm_rank[5*lane+:5] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    reserve_ad_q <= u_itr.u_adm.bank_prev_rk;
+    slots_prev_q <= rst_n ? slots : {16 * 5{1'b0}};
+  end
+
+  // The rank stage holds the ranks of its requests and, as reserve, the
+  // requests at the admission output with the same bank. Every admitted
+  // lane passed the rule against the occupancy and time left of the cycle
+  // before, and fits behind the slots that the pushes of that cycle took.
   always @* begin : p_admission
     integer lane;
     integer other;
     integer rank;
+    integer reserve;
 
     if (rst_n) begin
       for (lane = 0; lane < NF; lane = lane + 1) begin
-        rank = 0;
+        rank    = 0;
+        reserve = 0;
         for (other = 0; other < lane; other = other + 1) begin
           if (u_itr.u_adm.valid_rk[other] &&
               u_itr.u_adm.bank_rk[4*other+:4] == u_itr.u_adm.bank_rk[4*lane+:4]) begin
             rank = rank + 1;
           end
         end
+        for (other = 0; other < NF; other = other + 1) begin
+          if ((adm_valid[other] || adm_refused[other]) &&
+              adm_bank[4*other+:4] == u_itr.u_adm.bank_rk[4*lane+:4]) begin
+            reserve = reserve + 1;
+          end
+        end
         if (u_itr.u_adm.valid_rk[lane]) begin
           assert (u_itr.u_adm.bank_rank_rk[5*lane+:5] == rank);
+          assert (u_itr.u_adm.bank_prev_rk[5*lane+:5] == reserve);
         end
         assert (u_itr.u_adm.bank_rk[4*lane+:4] == u_itr.u_adm.pay_rk[PAY_W*lane+SX_SYN_W+:4]);
+
+        rank = 0;
+        for (other = 0; other < lane; other = other + 1) begin
+          if ((adm_valid[other] || adm_refused[other]) &&
+              adm_bank[4*other+:4] == adm_bank[4*lane+:4]) begin
+            rank = rank + 1;
+          end
+        end
+        if (adm_valid[lane] || adm_refused[lane]) begin
+          assert (adm_rank[5*lane+:5] == rank);
+        end
         if (adm_valid[lane]) begin
           assert (adm_rank[5*lane+:5] < PUSH_MAX &&
-                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + PUSH_MAX + adm_rank[5*lane+:5] < DEPTH &&
-                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + PUSH_MAX + adm_rank[5*lane+:5] +
-                  XQ_APPLY <= left_prev_q);
+                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + reserve_ad_q[5*lane+:5] +
+                  adm_rank[5*lane+:5] < DEPTH &&
+                  count_prev_q[5*adm_bank[4*lane+:4]+:5] + reserve_ad_q[5*lane+:5] +
+                  adm_rank[5*lane+:5] + XQ_APPLY <= left_prev_q);
+          assert (slots_prev_q[5*adm_bank[4*lane+:4]+:5] <= reserve_ad_q[5*lane+:5]);
           assert (adm_bank[4*lane+:4] == adm_pay[PAY_W*lane+SX_SYN_W+:4]);
           for (other = 0; other < lane; other = other + 1) begin
             if (adm_valid[other] && adm_bank[4*other+:4] == adm_bank[4*lane+:4]) begin
@@ -682,6 +729,8 @@ module sx_itr_fv #(
     for (bank = 0; bank < 16; bank = bank + 1) begin : g_bank
       always @* begin
         if (rst_n) begin
+          a_slots_link : assert (g_xq_contract[bank].u_contract.slots_prev_q ==
+                                 slots_prev_q[5*bank+:5]);
           if (bank == track_bank) begin
             a_track_link :
             assert (g_xq_contract[bank].u_contract.state_q ==

@@ -15,15 +15,17 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
-cover: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6
-lanes12: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
-width41: read_slang -D FORMAL sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=6 -G WIDTH=41
+prove: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7
+cover: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7
+lanes12: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
+width41: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7 -G WIDTH=41
 prep -top sx_itr_xq_fv
 memory_map
 opt -fast
 
 [files]
 ../rtl/sx_itr_xq.v
+../rtl/include/sx_geom.vh
+../rtl/include/sx_params.vh
 sx_itr_xq_contract.sv
 sx_itr_xq_fv.sv

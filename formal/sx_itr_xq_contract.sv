@@ -6,7 +6,7 @@ module sx_itr_xq_contract #(
     parameter LANES     = 12,
     parameter WIDTH     = 41,
     parameter DEPTH     = 16,
-    parameter PUSH_MAX  = 6,
+    parameter PUSH_MAX  = 7,
     parameter GUARANTEE = 1
 ) (
     input logic                   clk,
@@ -38,6 +38,8 @@ module sx_itr_xq_contract #(
   // holes included, counts down with every pop.
   logic [  WIDTH-1:0] track_q;
   logic [COUNT_W-1:0] count_prev_q;
+  logic [ RANK_W-1:0] slots;
+  logic [ RANK_W-1:0] slots_prev_q;
   logic               pop;
   logic               push_track;
   logic [ RANK_W-1:0] rank_track;
@@ -47,9 +49,22 @@ module sx_itr_xq_contract #(
 
   assign pop = xq_count != {COUNT_W{1'b0}};
 
+  // Slots taken by the pushes of a cycle, holes included
+  always @* begin : p_slots
+    integer lane;
+
+    slots = {RANK_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (xq_push[lane] && xq_push_rank[RANK_W*lane+:RANK_W] >= slots) begin
+        slots = xq_push_rank[RANK_W*lane+:RANK_W] + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     track_q      <= track;
     count_prev_q <= rst_n ? xq_count : {COUNT_W{1'b0}};
+    slots_prev_q <= rst_n ? slots : {RANK_W{1'b0}};
   end
 
   always @* begin : p_push_track
@@ -90,8 +105,8 @@ module sx_itr_xq_contract #(
   // ===========================================================================
 
   // Ranks below PUSH_MAX, strictly increasing in lane order, room against
-  // the count of the previous cycle with a reserve of PUSH_MAX, and the
-  // tracked value held and pushed by one lane once.
+  // the count of the previous cycle with the slots of that cycle as reserve,
+  // and the tracked value held and pushed by one lane once.
   logic pushes_legal;
   logic track_legal;
 
@@ -104,7 +119,7 @@ module sx_itr_xq_contract #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (xq_push[lane]) begin
         if (xq_push_rank[RANK_W*lane+:RANK_W] >= PUSH_MAX ||
-            count_prev_q + PUSH_MAX + xq_push_rank[RANK_W*lane+:RANK_W] >= DEPTH) begin
+            count_prev_q + slots_prev_q + xq_push_rank[RANK_W*lane+:RANK_W] >= DEPTH) begin
           pushes_legal = 1'b0;
         end
         for (other = 0; other < lane; other = other + 1) begin
@@ -136,7 +151,7 @@ module sx_itr_xq_contract #(
   logic track_pop;
 
   assign count_bound = xq_count <= DEPTH - 2;
-  assign count_step  = xq_count + (count_prev_q != 0) <= count_prev_q + PUSH_MAX;
+  assign count_step  = xq_count + (count_prev_q != 0) <= count_prev_q + slots_prev_q;
   assign track_held  = state_q != TR_QUEUED || ahead_q < xq_count;
   assign track_pop   = (xq_pop_valid && xq_pop_data == track) == due_q;
 

@@ -6,7 +6,7 @@ module sx_itr_xq #(
     parameter LANES    = 12,
     parameter WIDTH    = 41,
     parameter DEPTH    = 16,
-    parameter PUSH_MAX = 6
+    parameter PUSH_MAX = 7
 ) (
     input  wire                   clk,
     input  wire                   rst_n,

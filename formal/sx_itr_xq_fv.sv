@@ -3,10 +3,10 @@
 // =============================================================================
 
 module sx_itr_xq_fv #(
-    parameter LANES    = 12,
-    parameter WIDTH    = 3,
-    parameter DEPTH    = 16,
-    parameter PUSH_MAX = 6
+    parameter DEC_ENGINES = 4,
+    parameter LANES       = 12,
+    parameter WIDTH       = 3,
+    parameter DEPTH       = 16
 ) (
     input logic                   clk,
     input logic [      LANES-1:0] xq_push,
@@ -16,14 +16,27 @@ module sx_itr_xq_fv #(
     input logic [      WIDTH-1:0] track_b
 );
 
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  // Write slots of the engine count, as sx_itr takes them
   // verilog_format: off
-  localparam RANK_W  = 5;
-  localparam COUNT_W = 5;
-  localparam AHEAD_W = 6;
+  localparam ENG_INDEX = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam PUSH_MAX  = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
+  localparam RANK_W    = 5;
+  localparam COUNT_W   = 5;
+  localparam AHEAD_W   = 6;
   localparam [1:0] TR_IDLE   = 2'd0;
   localparam [1:0] TR_QUEUED = 2'd1;
   localparam [1:0] TR_POPPED = 2'd2;
   // verilog_format: on
+
+  // Fewer lanes than slots would leave slot patterns out of the proof
+  generate
+    if (LANES < PUSH_MAX && LANES != 3 * DEC_ENGINES) begin : g_lanes_short
+      $error("sx_itr_xq_fv: %0d lanes for %0d write slots", LANES, PUSH_MAX);
+    end
+  endgenerate
 
   // ===========================================================================
   // Reset and design
@@ -211,9 +224,28 @@ module sx_itr_xq_fv #(
     end
   endgenerate
 
-  // Reachability of the tracked pops behind a full queue
+  // A push on the last place the reserve of the cycle before leaves
+  logic reserve_edge;
+
+  always @* begin : p_reserve_edge
+    integer lane;
+
+    reserve_edge = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (xq_push[lane] && u_track_a.slots_prev_q != 0 &&
+          u_track_a.count_prev_q + u_track_a.slots_prev_q + xq_push_rank[RANK_W*lane+:RANK_W] ==
+          DEPTH - 1) begin
+        reserve_edge = 1'b1;
+      end
+    end
+  end
+
+  // Reachability of the tracked pops behind a full queue, every write slot
+  // in one cycle and the last place behind a reserve
   always @* begin
     if (rst_n) begin
+      c_slots_full : cover (u_dut.slot_used == PUSH_MAX);
+      c_reserve_edge : cover (reserve_edge);
       c_b_after_a : cover (pop_b && b_after_a_q && state_a_q == TR_POPPED);
       c_full : cover (xq_count == DEPTH - 2 && state_a_q == TR_QUEUED && ahead_a_q == DEPTH - 3);
     end

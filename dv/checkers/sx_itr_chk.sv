@@ -8,7 +8,7 @@
 
 module sx_itr_xq_chk #(
     parameter DEPTH    = 16,
-    parameter PUSH_MAX = 6
+    parameter PUSH_MAX = 7
 ) (
     input logic                clk,
     input logic                rst_n,

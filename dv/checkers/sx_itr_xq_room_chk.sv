@@ -3,35 +3,70 @@
 // =============================================================================
 
 module sx_itr_xq_room_chk #(
-    parameter DEPTH    = 16,
-    parameter PUSH_MAX = 6
+    parameter LANES = 12,
+    parameter DEPTH = 16
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [4:0] xq_count
+    input logic               clk,
+    input logic               rst_n,
+    input logic [  LANES-1:0] xq_push,
+    input logic [LANES*5-1:0] xq_push_rank,
+    input logic [        4:0] xq_count
 );
+
+  localparam int RANK_W = 5;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // Slots of a cycle, holes of refused requests included
+  int slots;
+
+  always_comb begin
+    slots = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (xq_push[lane] && int'(xq_push_rank[RANK_W*lane+:RANK_W]) + 1 > slots)
+        slots = int'(xq_push_rank[RANK_W*lane+:RANK_W]) + 1;
+    end
+  end
 
   // The admission reserve keeps two entries free
   a_xq_count_reserve :
   assert property (xq_count <= DEPTH - 2)
   else $error("a_xq_count_reserve: count %0d", xq_count);
 
-  // One cycle adds at most PUSH_MAX and pops one when the count was not zero
+  // One cycle adds at most the requests of the cycle before, counted by
+  // their slots, and pops one when the count was not zero
   a_xq_count_rise :
-  assert property (##1 int'(xq_count) + ($past(xq_count) != 0) <= int'($past(xq_count)) + PUSH_MAX)
-  else $error("a_xq_count_rise: count %0d after %0d", xq_count, $past(xq_count));
+  assert property (##1 int'(xq_count) + ($past(xq_count) != 0) <= int'($past(xq_count)) + $past(slots))
+  else $error("a_xq_count_rise: count %0d after %0d and %0d slots", xq_count, $past(xq_count),
+              $past(slots));
+
+  // Every push finds room behind the count and the slots of the cycle before
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_xq_push_room :
+    assert property (##1 xq_push[lane] |->
+                     int'($past(xq_count)) + $past(slots) + int'(xq_push_rank[RANK_W*lane+:RANK_W]) <
+                     DEPTH)
+    else
+      $error(
+          "a_xq_push_room: lane %0d rank %0d, count %0d and %0d slots the cycle before",
+          lane,
+          xq_push_rank[RANK_W*lane+:RANK_W],
+          $past(xq_count),
+          $past(slots)
+      );
+  end
 
 endmodule
 
 bind sx_itr_xq sx_itr_xq_room_chk #(
-    .DEPTH   (DEPTH),
-    .PUSH_MAX(PUSH_MAX)
+    .LANES(LANES),
+    .DEPTH(DEPTH)
 ) u_sx_itr_xq_room_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .xq_count(xq_count)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .xq_push     (xq_push),
+    .xq_push_rank(xq_push_rank),
+    .xq_count    (xq_count)
 );
