@@ -6,20 +6,19 @@
 // Cross-update FIFO
 // =============================================================================
 
-module sx_itr_xq_cov (
+module sx_itr_xq_cov #(
+    parameter PUSH_MAX = 7
+) (
     input logic       clk,
     input logic       rst_n,
     input logic [4:0] slot_used
 );
 
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
-
   c_xq_bank_pushes :
   cover property (@(posedge clk) disable iff (!rst_n) slot_used >= 2);
 
   c_xq_bank_push_max :
-  cover property (@(posedge clk) disable iff (!rst_n) slot_used == SX_XQ_PUSH_MAX);
+  cover property (@(posedge clk) disable iff (!rst_n) slot_used == PUSH_MAX);
 
 endmodule
 
@@ -36,6 +35,8 @@ module sx_itr_adm_cov (
     input logic [119:0] queue_rk,
     input logic [119:0] bank_rank_rk,
     input logic [119:0] queue_rank_rk,
+    input logic [119:0] bank_prev_rk,
+    input logic [119:0] queue_prev_rk,
     input logic [ 79:0] xq_count,
     input logic [127:0] dat_fq_level,
     input logic [ 23:0] refuse_rk,
@@ -45,8 +46,9 @@ module sx_itr_adm_cov (
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // A queue counts as full for a lane when its lagged level, the reserve
-  // and the lane's rank reach the depth, which is the test admission makes
+  // A queue counts as full for a lane when its lagged level, the requests of
+  // the cycle before and the lane's rank reach the depth, which is the test
+  // admission makes
   logic xq_full_refused;
   logic fq_full_refused;
 
@@ -55,11 +57,11 @@ module sx_itr_adm_cov (
     fq_full_refused = 1'b0;
     for (int i = 0; i < 24; i++) begin
       if (valid_rk[i] && refuse_rk[i] && 32'(xq_count[5*bank_rk[4*i+:4]+:5]) +
-          SX_XQ_PUSH_MAX + 32'(bank_rank_rk[5*i+:5]) >= SX_XQ_DEPTH) begin
+          32'(bank_prev_rk[5*i+:5]) + 32'(bank_rank_rk[5*i+:5]) >= SX_XQ_DEPTH) begin
         xq_full_refused = 1'b1;
       end
       if (valid_rk[i] && refuse_rk[i] && 32'(dat_fq_level[4*queue_rk[5*i+:5]+:4]) +
-          SX_FQ_PUSH_MAX + 32'(queue_rank_rk[5*i+:5]) >= SX_FQ_DEPTH) begin
+          32'(queue_prev_rk[5*i+:5]) + 32'(queue_rank_rk[5*i+:5]) >= SX_FQ_DEPTH) begin
         fq_full_refused = 1'b1;
       end
     end
@@ -88,6 +90,9 @@ module sx_dat_fq_cov (
 
   c_fq_queue_pushes :
   cover property (@(posedge clk) disable iff (!rst_n) fq_push_count >= 2);
+
+  c_fq_queue_pushes_wide :
+  cover property (@(posedge clk) disable iff (!rst_n) fq_push_count > 5);
 
 endmodule
 
@@ -222,7 +227,9 @@ endmodule
 // module, so IMPLICIT is waived for the binds.
 /* verilator lint_off IMPLICIT */
 
-bind sx_itr_xq sx_itr_xq_cov u_sx_itr_xq_cov (
+bind sx_itr_xq sx_itr_xq_cov #(
+    .PUSH_MAX(PUSH_MAX)
+) u_sx_itr_xq_cov (
     .clk      (clk),
     .rst_n    (rst_n),
     .slot_used(5'(slot_used))
@@ -236,6 +243,8 @@ bind sx_itr_adm sx_itr_adm_cov u_sx_itr_adm_cov (
     .queue_rk     (120'(queue_rk)),
     .bank_rank_rk (120'(bank_rank_rk)),
     .queue_rank_rk(120'(queue_rank_rk)),
+    .bank_prev_rk (120'(bank_prev_rk)),
+    .queue_prev_rk(120'(queue_prev_rk)),
     .xq_count     (80'(xq_count)),
     .dat_fq_level (128'(dat_fq_level)),
     .refuse_rk    (24'(refuse_rk)),
