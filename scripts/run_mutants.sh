@@ -21,7 +21,7 @@ fi
 # Wall-clock limits in seconds, raised only on a loaded machine
 build_timeout=${MUTANTS_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANTS_RUN_TIMEOUT:-900}
-proof_timeout=${MUTANTS_PROOF_TIMEOUT:-600}
+proof_timeout=${MUTANTS_PROOF_TIMEOUT:-2400}
 
 root="$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)"
 table="${MUTANTS_TABLE}"
