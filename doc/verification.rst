@@ -95,11 +95,12 @@ The builds of ``make test`` that carry more than one test are listed below.
      - Tests
      - C++ optimization
    * - ``sx_top_tb``, ITERATIONS 4, DEC_ENGINES 4
-     - the seventeen ``tb-top-*`` tests of ``make test`` but
-       ``tb-top-target4``
+     - the nineteen ``tb-top-*`` tests of ``make test`` but the three at
+       DEC_ENGINES 8
      - -O1, run-once code -O0
    * - ``sx_top_tb``, ITERATIONS 4, DEC_ENGINES 8
-     - ``tb-top-target4``
+     - ``tb-top-target4``, ``tb-top-rowburst8`` and
+       ``tb-top-rowburst8-half``, and ``tb-top-target4-long`` outside CI
      - -O1, run-once code -O0
    * - ``sx_rxc_tb``, ITERATIONS 4, DEC_ENGINES 4
      - the fifteen ``tb-rxc-*`` tests
@@ -355,12 +356,14 @@ The checks below are all in ``make test`` unless stated otherwise.
    * - sx_itr against an independent Python schedule, queue overflow,
        same-bank bursts, read-out deadlines and late starts, and the
        admission bench with every room and push limit at its last
-       admitting and first refusing value (20,028 offers)
-     - 248 passed
+       admitting and first refusing value, each with the offers of the
+       cycle before it
+     - 250 passed
      - ``test-itr``
    * - sx_dat delay, gap restart, flip landing, and the RAM wrappers
-       (including both sides of the flop limits of sx_ram_2p)
-     - 23 passed
+       (including both sides of the flop limits of sx_ram_2p), more than
+       five flips into one queue in one cycle
+     - 24 passed
      - ``test-dat``
    * - sx_enc codeword closure and FEC fields against an independent Python
        encoder
@@ -401,9 +404,34 @@ The checks below are all in ``make test`` unless stated otherwise.
      - ``tb-rxc-*``
    * - receive core with the last offers of a half-iteration past the room
        limit of one bank FIFO and of one flip queue
-     - 13 passed, 72 planted errors, 71 refused and counted, 0 residual
+     - 13 passed, 72 planted errors, 46 refused and counted, 0 residual
        bits
      - ``tb-rxc-limit``
+   * - top, one superframe at full-rate valid with ten errors in rows 440
+       to 447, (442,238) (444,242) (442,292) (442,360) (444,369) (446,391)
+       (440,404) (440,405) (444,405) (441,480), at most three in any
+       horizontal row, six of whose corrections share flip queue 21 in one
+       cycle at DEC_ENGINES 8, full schedule
+     - passed at DEC_ENGINES 8 and 4, ten horizontal corrections equal to
+       the model, CNT_DROPPED 0, ALARM.DROP clear, 0 residual bits. The
+       earlier admission rule refused one correction at DEC_ENGINES 8.
+     - ``tb-top-rowburst8``, ``tb-top-rowburst4``
+   * - top, the same superframe with the line stopped after its last word
+       until t0 + SX_RX_DEADLINE − SX_RX_START_LAT − SX_HALF, so that L =
+       SX_HALF (one half-iteration, no scan, not flushed)
+     - passed at DEC_ENGINES 8 and 4, all ten corrected in the one
+       half-iteration and the superframe left as sent. The earlier rule
+       left the bit (446,391) wrong at DEC_ENGINES 8.
+     - ``tb-top-rowburst8-half``, ``tb-top-rowburst4-half``
+   * - target 4 at ITERATIONS 4 and DEC_ENGINES 8: 1,002 superframes at BER
+       1e-3 and full-rate valid in three seeds, each followed by a clean
+       superframe, with the counters and ALARM read once per errored
+       superframe (outside CI)
+     - passed, 0 refused, 522,916 channel bit errors, 525,350 corrections
+       equal to the model in every superframe, 0 residual bits, 12 min
+       58 s on 3 cores. The earlier rule refused 7 corrections in 7 of the
+       same superframes.
+     - ``tb-top-target4-long``
    * - syndrome invariant at every half-iteration boundary, each admitted
        correction applied exactly once to data and both syndromes and a
        refused one to none, output valid equal to input valid delayed by D
@@ -419,8 +447,9 @@ The checks below are all in ``make test`` unless stated otherwise.
        delay of every sx_dat_dly
      - bound SVA, held in ``test-itr``, ``test-dat``, ``test-ilvsyn``,
        ``test-enc`` (delay only), the fifteen receive-core tests and the
-       eighteen top-level tests of ``make test`` (``tb-top-target4`` at
-       DEC_ENGINES 8), each shown to fire on a one-line planted fault
+       twenty-two top-level tests of ``make test`` (``tb-top-target4`` and
+       the two row-burst tests at DEC_ENGINES 8), each shown to fire on a
+       one-line planted fault
        (bound checkers datasheet, known issue 7 of the README)
      - ``test-itr``, ``test-dat``, ``test-ilvsyn``, ``test-enc``,
        ``tb-rxc-*``, ``tb-top-*``
@@ -641,7 +670,11 @@ the receive FIFO overflow branch is not reached, so RXQ_OVF has no test.
 ---------
 
 The parameter corners run 6 superframes each at BER 1e-3, outside CI.
-Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only.
+Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only, and
+target 4 at DEC_ENGINES 8 over 1,002 superframes outside CI. The
+expected refusals from the queue room checks at DEC_ENGINES 8 are about
+1e-5 per superframe at BER 1e-3, estimated from the sizing model and not
+measured (microarchitecture, section 7).
 ``test-code`` runs the galois BCH decoder on 10 patterns per set. Every
 other pattern is checked against directly built error patterns and a
 separate Python version of the decoding rule. The model's counters are
