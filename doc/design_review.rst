@@ -13,7 +13,9 @@ fourth pass covered the mapping of the 32-word RAMs to register files before
 its RTL, and its findings are rows T1 to T6. The plan of the four-lane line
 interface (sx_lif_top) was reviewed before its RTL, and its findings are
 rows LI1 to LI5. Rows LI6 and LI7 are faults found in its RTL. Row P1 was
-found by a formal proof. Each finding below gives the failing case, its
+found by a formal proof. Row Q1 was found by a long BER run at DEC_ENGINES
+8, and its new admission rule was reviewed before it was built into the
+checkers and proofs, with findings Q2 to Q4. Each finding below gives the failing case, its
 severity, the fix and the test or run that covers it. A test named here is a make target or a
 test within one.
 
@@ -390,3 +392,52 @@ test within one.
        reset at 12 phases of clk in traffic, an APB read in the first cycle
        after release, every word against the model), with the bound checker
        sx_lif_edge_chk, which failed on the RTL before the fix.
+   * - Q1
+     - BER 1e-3 at DEC_ENGINES 8: ten errors in rows 440 to 447, at most
+       three in a row, are all read in one cycle. Six of their corrections
+       lie in words 1,309 to 1,407 and share flip queue 21, and admission
+       refuses the sixth because a flip queue took at most 5 pushes a
+       cycle. With one half-iteration left the bit leaves uncorrected. A
+       fixed reserve of 5 or 6 places also shrank the usable depth.
+     - serious
+     - Admission reserves the requests of the cycle before to the same
+       bank and queue instead of a fixed count, a flip queue takes as many
+       pushes as its room allows, and the bank FIFO write slots are sized
+       per DEC_ENGINES (6 to 9).
+     - ``tb-top-rowburst8``, ``tb-top-rowburst8-half`` (both failed on the
+       earlier rule), ``tb-top-target4-long`` (1,002 superframes, 7 refused
+       on the earlier rule, none now), ``sizing-itr``.
+   * - Q2
+     - DEC_ENGINES 5, an empty bank FIFO: eight corrections to it in one
+       cycle and eight in the next are all admitted, and its count reaches
+       15. The bound checker and the proof contract of the FIFO allowed at
+       most 14, and the flip queue contract at most 5 pushes a cycle, so
+       they would fire on legal behaviour and no longer prove the design.
+     - serious
+     - The checkers, the admission bench and the proof contracts state the
+       new rule. A push fits behind the count of the cycle before plus the
+       slots it used, and the FIFO proof runs enough lanes to fill every
+       slot.
+     - ``test-itr``, ``test-dat``, ``make formal`` (sx_itr_adm, sx_itr_xq,
+       sx_dat_fq, sx_itr).
+   * - Q3
+     - The table of bank FIFO write slots came without sizing, and the
+       sizing model still ran the earlier rule. Each extra slot widens all
+       16 bank FIFOs.
+     - minor
+     - The sizing model runs the new rule over 20,000 superframes, and each
+       entry is the smallest that keeps the expected refusals from the
+       slot limit below 1e-6 per superframe at BER 1e-3 (microarchitecture,
+       section 7).
+     - ``sizing-itr``.
+   * - Q4
+     - DEC_ENGINES 8: twelve corrections to bank 5 are all refused for a
+       full flip queue. In the next cycle five corrections to bank 5 find
+       an empty FIFO, and the fifth is refused, because the reserve counts
+       the refused requests too.
+     - minor
+     - None. It needs more requests to one bank in one cycle than the FIFO
+       has slots, which is below 1e-7 per superframe at BER 1e-3, and the
+       reserve stays an upper bound.
+     - ``test-itr`` (the admission bench case with a reserve made of
+       refused requests).
