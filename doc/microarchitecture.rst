@@ -245,11 +245,9 @@ SX_FQ_DEPTH        15          entries of each flip queue
 The write slots are set so that the expected refusals from the slot limit
 stay below 1e-6 per superframe at BER 1e-3, from the measured number of
 corrections per bank and read step and its Poisson tail. The room checks
-are estimated by extending the measured occupancy tails geometrically.
-They stay below 1e-6 per superframe except at DEC_ENGINES 8, where they
-give about 1e-5. Depths of 18 and 17 would bring DEC_ENGINES 8 below 1e-6,
-and the landing bound allows them. Both columns of the following table are
-expected refusals per superframe at BER 1e-3, estimated and not measured.
+are estimated by extending the measured occupancy tails geometrically,
+which is an upper bound. Both columns of the following table are expected
+refusals per superframe at BER 1e-3 from these estimates.
 
 ===========  ============  ===================  ===================
 DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
@@ -262,6 +260,14 @@ DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
 7            9             3.1e-8               6.3e-7
 8            9             9.8e-8               9.5e-6
 ===========  ============  ===================  ===================
+
+At DEC_ENGINES 7 and 8 the room checks were also run directly on
+8,000,000 first half-iterations drawn row by row from the decoded
+superframes (``itr_sizing.py --draws``). DEC_ENGINES 8 refused 18
+corrections there (7 for bank FIFO room and 11 for flip queue room),
+2.3e-6 per superframe, which is above 1e-6. Depths of 17 and 16 would
+bring it to about 5e-7, and the landing bound allows them, but a flip
+queue of 16 entries needs a level wider than the 4 bits of dat_fq_level.
 
 Every entry of a cross-bank FIFO decodes its write slot from its own copy
 of the write pointer. A single pointer flop drove 377 inputs and left the
