@@ -429,7 +429,7 @@ The checks below are all in ``make test`` unless stated otherwise.
        superframe (outside CI)
      - passed, 0 refused, 522,916 channel bit errors, 525,350 corrections
        equal to the model in every superframe, 0 residual bits, 12 min
-       58 s on 3 cores. The earlier rule refused 7 corrections in 7 of the
+       38 s on 3 cores with the build. The earlier rule refused 7 corrections in 7 of the
        same superframes.
      - ``tb-top-target4-long``
    * - syndrome invariant at every half-iteration boundary, each admitted

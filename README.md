@@ -39,8 +39,9 @@ lanes to the line ports of sx_top or of any OTU4 framer.
 * Proprietary code: generators m1·m3·m5·(x^2+x+1) and m1*·m3*·m5*·(x^2+1),
   diagonal slope map, extra parity solved so that both codes close.
 * Decoder: 2·ITERATIONS half-iterations and a final scan on DEC_ENGINES
-  closed-form t=3 engines, admission by room alone, cross updates with
-  bypass, a 6,144-word data buffer in 96 single-port macros.
+  closed-form t=3 engines, admission against the room left after the
+  requests of the cycle before, cross updates with bypass, a 6,144-word
+  data buffer in 96 single-port macros.
 * Latency fixed to the cycle (D = 4,800, D_enc = 3,328) for every valid
   pattern, error load, alignment state and register write, with late
   superframes flushed or sent without FEC at fixed limits and counted.
@@ -76,7 +77,7 @@ Decoder and encoder (sx_top):
 | 1 | every word at exactly D and D_enc, output valid = input valid delayed | met: every sys_rx word at D = 4,800 and every line_tx word at D_enc = 3,328, equal to the model, clean and at BER 1e-3, with slips, FAS emulation and CTRL toggled every superframe | `tb-top-*`, `tb-top-target3` |
 | 2 | back-to-back superframes at line rate and at 100 % valid, no stall | met: 5 back-to-back superframes at 100 % valid, bit-exact | `tb-top-gaps-full`, `tb-rxc-gaps-full` |
 | 3 | 200 superframes at BER 1e-3, 4 iterations, no residual error | met: 202 superframes, 106,250 channel bit errors, 0 residual bits | `make test-long` |
-| 4 | no dropped correction at or below 1e-3 | met: 0 refused at DEC_ENGINES 4 (202 superframes) and 8 (6 superframes) | `tb-top-target3`, `tb-top-target4` |
+| 4 | no dropped correction at or below 1e-3 | met in every run: 0 refused at DEC_ENGINES 4 (202 superframes) and at DEC_ENGINES 8 (1,002 superframes, 525,350 corrections, each superframe read alone), and none of the ten corrections of a row burst refused at DEC_ENGINES 8 with the full schedule and with one half-iteration; the sizing model still gives 2.3e-6 refusals per superframe at DEC_ENGINES 8 (known issue 17) | `tb-top-target3`, `tb-top-target4-long`, `tb-top-rowburst8`, `tb-top-rowburst8-half` |
 
 Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 
@@ -124,7 +125,7 @@ with an empty HOME, `.ci/run` passed in 18 min 40 s on 8 idle cores and in
 54 min 9 s on 2 cores (`taskset -c 0,1`), about 7,200 s and 6,400 s of CPU
 time (verification and sign-off, section 2.3).
 
-Outside CI: `make test-long` (target 3, BER curve), `make tb-params`
+Outside CI: `make test-long` (targets 3 and 4, BER curve), `make tb-params`
 (parameter corners), `make lif-seeds` (line interface tests at seeds 1 to
 5), `make params` (sweep), `make synth` and `make synth-lif` (ASAP7
 synthesis and timing), `make pnr` (layout, `PNR_UNITS` picks units), `make
@@ -143,6 +144,18 @@ numpy and galois.
 | `scripts/`, `sw/` | generators and runners, register headers |
 
 ## Changelog
+
+### 1.1.1
+
+* sx_itr admits a correction against the room left after the requests of
+  the cycle before, with no push limit on a flip queue and bank FIFO write
+  slots sized by DEC_ENGINES. The earlier rule refused corrections at BER
+  1e-3 with DEC_ENGINES 8.
+* Clock uncertainty for clk and the lane clocks in both constraint files,
+  and `make synth` and `make synth-lif` fail on a negative slack.
+* The specifications state the points that a reader could not settle
+  (interface specification, sections 5 to 7, and line interface
+  specification, section 3).
 
 ### 1.1
 
