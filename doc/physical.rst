@@ -106,6 +106,12 @@ values of ``sx.sdc`` and the reason for each are listed below.
 Constraint           Value       Reason
 ===================  ==========  ============================================
 clk period           1,875 ps    533.3 MHz line clock
+clk uncertainty,     50 ps       30 ps of period jitter of the core clock
+setup                            source, plus 20 ps of clock tree variation
+                                 that the flow does not derate
+clk uncertainty,     20 ps       the clock tree variation alone, because
+hold                             hold is checked on one edge and the jitter
+                                 cancels
 input delay, max     375 ps      a fifth of the period for the neighbour's
                                  flop and the top-level wire, leaving
                                  1,500 ps for the unit's own logic
@@ -121,6 +127,11 @@ rst_n                port        driven by a flop of sx_rst_sync, so it
                      budget      takes the input delays above, and its
                                  recovery and removal are checked
 ===================  ==========  ============================================
+
+The uncertainties are the only margin on the clock. The flow applies no
+jitter model and no derate of its own. ``syn/synth.sh`` and
+``syn/repair.sh``, which build their own clock, set the same two values,
+so that ``make synth`` times against the margins of the layouts.
 
 Port delays are referenced to the clock pin of one of the unit's own flops
 (``-reference_pin``) rather than to the clock port. A neighbouring unit is
@@ -472,6 +483,15 @@ Constraint              Value          Reason
 clk                     1,875 ps       core clock
 rx_lane_clk0 to 3       2,289 ps       one clock per receive lane
 tx_lane_clk             2,289 ps       transmit lane clock
+clk uncertainty         50 ps setup,   as in the unit constraints
+                        20 ps hold     (section 3)
+lane clock              100 ps setup,  each lane clock edge lies within
+uncertainty             20 ps hold     ±40 ps of its ideal position, so two
+                                       adjacent periods differ by up to
+                                       80 ps, plus 20 ps of clock tree
+                                       variation. Hold is checked on one
+                                       edge, which leaves the tree
+                                       variation alone
 clock groups            six groups,    the clocks are unrelated, and the
                         asynchronous,  crossings stay timed, because OpenSTA
                         -allow_paths   drops a max delay between asynchronous

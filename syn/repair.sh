@@ -26,6 +26,9 @@ macros="fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fa
   echo "link_design $top"
   echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7*}"
   echo "create_clock -name clk -period 1875 [get_ports clk]"
+  # Uncertainty as in syn/pnr/sx.sdc
+  echo "set_clock_uncertainty -setup 50 [get_clocks clk]"
+  echo "set_clock_uncertainty -hold 20 [get_clocks clk]"
   echo "set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports {clk}]]"
   echo "set_output_delay 0 -clock clk [all_outputs]"
   echo "set_false_path -from [get_ports rst_n]"

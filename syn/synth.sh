@@ -60,6 +60,9 @@ TMPDIR=/tmp yosys -q -l "$out/yosys.log" -s "$out/synth.ys" > /dev/null
   echo "read_verilog $out/netlist.v"
   echo "link_design $top"
   echo "create_clock -name clk -period 1875 [get_ports clk]"
+  # Uncertainty as in syn/pnr/sx.sdc
+  echo "set_clock_uncertainty -setup 50 [get_clocks clk]"
+  echo "set_clock_uncertainty -hold 20 [get_clocks clk]"
   echo "set data_in [delete_from_list [all_inputs] [get_ports {clk}]]"
   echo "set_input_delay 0 -clock clk \$data_in"
   echo "set_output_delay 0 -clock clk [all_outputs]"

@@ -9,6 +9,16 @@ set clk_period 1875
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Setup takes 30 ps of period jitter from the clock source and 20 ps of
+# clock tree variation, which the flow does not derate. Hold compares
+# launch and capture on one edge, so the jitter cancels and only the tree
+# variation remains.
+set clk_setup_uncertainty 50
+set clk_hold_uncertainty  20
+
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $clk_hold_uncertainty  [get_clocks clk]
+
 # -----------------------------------------------------------------------------
 # Port budgets
 # -----------------------------------------------------------------------------

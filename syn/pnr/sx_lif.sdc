@@ -34,6 +34,25 @@ if {[llength $lif_clocks] == 0} {
   error "sx_lif.sdc: no clock port found"
 }
 
+# Uncertainty. The core clock carries 30 ps of period jitter from its
+# source. Each lane clock edge lies within 40 ps of its ideal position, so
+# two adjacent lane periods differ by up to 80 ps. Both take 20 ps of clock
+# tree variation, which the flow does not derate. Hold compares launch and
+# capture on one edge, so only the tree variation remains.
+set lif_core_setup_uncertainty 50
+set lif_lane_setup_uncertainty 100
+set lif_hold_uncertainty       20
+
+foreach name $lif_clocks {
+  if {$name eq "clk"} {
+    set setup $lif_core_setup_uncertainty
+  } else {
+    set setup $lif_lane_setup_uncertainty
+  }
+  set_clock_uncertainty -setup $setup                [get_clocks $name]
+  set_clock_uncertainty -hold  $lif_hold_uncertainty [get_clocks $name]
+}
+
 # -----------------------------------------------------------------------------
 # Asynchronous domains
 # -----------------------------------------------------------------------------
