@@ -87,6 +87,29 @@ sx_syn_lane_UTIL  := 35
 sx_syn_lane_HOLD_MARGIN := 20
 sx_syn_lane_BUFFER_PERCENT := 100
 
+# The other three lane variants that sx_syn instantiates: decoder slope
+# lanes, and the horizontal and slope lanes of the encoder's remainders
+sx_syn_lane_slp_TOP            := sx_syn_lane
+sx_syn_lane_slp_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_slp_PARAMS         := MODE 0 CODE 1 DEPTH 32 ADDR_W 5
+sx_syn_lane_slp_UTIL           := 35
+sx_syn_lane_slp_HOLD_MARGIN    := 20
+sx_syn_lane_slp_BUFFER_PERCENT := 100
+
+sx_syn_lane_enc_TOP            := sx_syn_lane
+sx_syn_lane_enc_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_enc_PARAMS         := MODE 1 CODE 0 DEPTH 32 ADDR_W 5
+sx_syn_lane_enc_UTIL           := 35
+sx_syn_lane_enc_HOLD_MARGIN    := 20
+sx_syn_lane_enc_BUFFER_PERCENT := 100
+
+sx_syn_lane_enc_slp_TOP            := sx_syn_lane
+sx_syn_lane_enc_slp_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_enc_slp_PARAMS         := MODE 1 CODE 1 DEPTH 32 ADDR_W 5
+sx_syn_lane_enc_slp_UTIL           := 35
+sx_syn_lane_enc_slp_HOLD_MARGIN    := 20
+sx_syn_lane_enc_slp_BUFFER_PERCENT := 100
+
 sx_ilv_store_TOP   := sx_ilv_store
 sx_ilv_store_FILES := sx_ilv_store.v sx_ram_2p.v
 sx_ilv_store_UTIL  := 30
