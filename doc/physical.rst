@@ -28,9 +28,15 @@ separately by linking the synthesized unit netlists under sx_top
 unit, each in its own folder ``build/pnr/<unit>/`` (WORK_HOME), and then
 ``syn/pnr/check.py``. ``PNR_UNITS`` selects a subset and ``PNR_JOBS=2``
 runs two units side by side. The name ``lif`` stands for the six line
-interface units in ``PNR_UNITS`` and in the arguments of the check. The check reads the flow's reports and fails
-when a report or a line in it is missing or does not parse, so a unit that
-did not finish is a failure, never a blank row.
+interface units in ``PNR_UNITS`` and in the arguments of the check. The
+check reads the flow's reports and fails when a report or a line in it is
+missing or does not parse, so a unit that did not finish is a failure,
+never a blank row. It also fails on an unrouted net, a router violation
+or a negative setup or hold slack at either corner.
+
+Without ``PNR_UNITS`` the flow lays out every unit and leaf of section 4
+and the six line interface units. The units of section 5 are left out, so
+the target passes only while every listed layout does.
 
 The settings shared by every unit are listed below. The units, their file
 lists, their core utilization and, where it is not ``sx.sdc``, their
@@ -334,6 +340,11 @@ the unit runs. The unit netlists are those of this tree, which holds the
 admission change of sx_itr and the copies of the sx_dat input valid per
 bank group.
 
+``make synth`` fails when the worst slack of a unit, as mapped or after
+repair_design, or of either linked run is negative, and when one of these
+figures is missing or does not parse. A unit with negative slack as mapped
+is still repaired, so that both linked runs have every netlist.
+
 6.1 Results
 -----------
 
@@ -465,11 +476,16 @@ the sx_dat input valid flop) and +576 ps after repair_design.
 sx_lif_top is synthesized whole by ``make synth-lif`` (``syn/lif.sh``,
 included from ``syn/lif.mk``). The netlist comes from the unit flow
 (``syn/synth.sh`` on ``rtl/sx_lif_top.f``, flat, ASAP7 RVT cells at the
-slow corner, the fakeregfile_128x64 macros of sx_lif_dsk as black boxes).
+slow corner, the fakeregfile_128x64 macros of sx_lif_dsk as black boxes),
+with the timing of that script skipped, because it knows clk alone.
 It is timed by OpenSTA at the slow corner on data pins, with every clock
 of ``syn/pnr/sx_lif.sdc``, once as mapped and once after the rough
 placement and repair_design of ``syn/repair.sh``. The same steps are run
 a second time with the hierarchy kept, to count the cells of each unit.
+
+``make synth-lif`` fails when a slack of section 7.3 or the worst slack of
+either run is negative, and when one of these figures is missing or does
+not parse.
 
 7.1 Constraints
 ---------------
@@ -615,16 +631,21 @@ paths inside the domain (ports included) and for the crossings into it.
 Clock               Inside,      Inside,        Crossings,   Crossings,
                     mapped       repaired       mapped       repaired
 ==================  ===========  =============  ===========  =============
-clk                 +551.6       +551.6         +1,387.2     +1,387.2
-rx_lane_clk0        +1,659.3     +1,659.3       +1,703.7     +1,703.7
-rx_lane_clk1        +1,649.7     +1,649.7       +1,705.7     +1,705.7
-rx_lane_clk2        +1,659.0     +1,659.0       +1,709.0     +1,709.0
-rx_lane_clk3        +1,650.5     +1,650.5       +1,704.0     +1,704.0
-tx_lane_clk         +1,602.9     +1,602.9       +1,704.4     +1,704.4
+clk                 +501.6       +501.6         +1,387.2     +1,387.2
+rx_lane_clk0        +1,559.3     +1,559.3       +1,703.7     +1,703.7
+rx_lane_clk1        +1,549.7     +1,549.7       +1,705.7     +1,705.7
+rx_lane_clk2        +1,559.0     +1,559.0       +1,709.0     +1,709.0
+rx_lane_clk3        +1,550.5     +1,550.5       +1,704.0     +1,704.0
+tx_lane_clk         +1,502.9     +1,502.9       +1,704.4     +1,704.4
 ==================  ===========  =============  ===========  =============
 
 No path has negative slack. The figures are those of the RTL of this tree,
-in which each lane reset reaches the core side as a level through sx_sync.
+in which each lane reset reaches the core side as a level through sx_sync,
+with the clock uncertainties of section 7.1. Inside each domain they are
+lower than without uncertainty by exactly the setup uncertainty (50 ps on
+clk, 100 ps on the lane clocks). The crossing slacks did not change,
+because OpenSTA applies no clock uncertainty to a max delay that ignores
+clock latency.
 The worst path inside clk runs between two registers through 24 cells of
 logic and is the same before and after repair_design, which inserted 574
 buffers. The worst crossing into clk is the transmit lane reset from its
@@ -635,8 +656,8 @@ counts wire capacitance as zero, so its figures are optimistic. The reset
 max delays from rst_n act only on recovery and removal checks, so they are
 not exercised by this run.
 
-``make synth-lif`` took 7 minutes 16 seconds on the shared machine at a
-load average near 25, with no process above 0.6 GB.
+``make synth-lif`` took 7 minutes 13 seconds on the shared machine, with
+two layouts and other work running beside it, at a peak of 0.6 GB.
 
 7.4 Layout
 ----------

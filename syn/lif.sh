@@ -20,11 +20,12 @@ rm -f "$out/lif_summary.txt" "$units/stat.txt"
 # -----------------------------------------------------------------------------
 # Flat netlist
 # -----------------------------------------------------------------------------
-# synth.sh also times the netlist on clk alone, which leaves the lane
-# domains unclocked, so its timing files are removed.
-SX_FILELIST=$root/rtl/sx_lif_top.f bash "$root/syn/synth.sh" "$top" > "$syn/$top.run.log" 2>&1 ||
-  { echo "lif: synthesis failed (see $syn/$top.run.log)" >&2; exit 1; }
-rm -f "$out/summary.txt" "$out/timing.txt" "$out/sta.tcl" "$out/sta.log"
+# The timing of synth.sh knows clk alone and would leave the lane domains
+# unclocked, so it is skipped, and the netlist is timed below on every clock.
+rm -f "$out/timing.txt" "$out/sta.tcl" "$out/sta.log"
+SX_FILELIST=$root/rtl/sx_lif_top.f SX_SYNTH_TIMING=0 bash "$root/syn/synth.sh" "$top" \
+  > "$syn/$top.run.log" 2>&1 || { echo "lif: synthesis failed (see $syn/$top.run.log)" >&2; exit 1; }
+rm -f "$out/summary.txt"
 
 # -----------------------------------------------------------------------------
 # Cells per unit
@@ -100,5 +101,9 @@ wait "$units_job" || { echo "lif: unit synthesis failed (see $syn/sx_lif_units.r
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-python3 "$root/syn/lif_summary.py" "$out" "$units" | tee "$out/lif_summary.txt.part"
+# A negative slack fails the target after the summary is written
+status=0
+python3 "$root/syn/lif_summary.py" "$out" "$units" > "$out/lif_summary.txt.part" || status=$?
+cat "$out/lif_summary.txt.part"
 mv "$out/lif_summary.txt.part" "$out/lif_summary.txt"
+exit "$status"

@@ -5,7 +5,8 @@
 """usage: lif_summary.py OUT_DIR UNITS_DIR
 
 Reads the flat statistics, the hierarchical statistics and the two timing
-logs written by syn/lif.sh. Exits with status 1 when a section is missing.
+logs written by syn/lif.sh. Exits with status 1 when a section or a figure
+is missing or does not parse, and when any slack is negative.
 """
 
 import re
@@ -126,6 +127,10 @@ def read_slacks(path):
         for label in (name, f"into_{name}"):
             if label not in slacks:
                 fail(f"{path}: no slack line for {label}")
+            try:
+                float(slacks[label][0])
+            except ValueError:
+                fail(f"{path}: no slack figure for {label}: '{' '.join(slacks[label])}'")
     if worst is None:
         fail(f"{path}: no worst slack")
     return slacks, worst, instance_count
@@ -145,6 +150,7 @@ def main():
     ties = sum(n for kind, n in cells.items() if kind.startswith("TIE"))
     print(f"cells {cell_count} flops {flops} macros {macros} tie {ties}")
 
+    negative = []
     for title, log in (("mapped", "lif_sta.log"), ("repaired", "lif_repair.log")):
         slacks, worst, instance_count = read_slacks(out / log)
         if instance_count is not None:
@@ -152,7 +158,11 @@ def main():
         for name in CLOCKS:
             for label in (name, f"into_{name}"):
                 print(f"{title} {label:18s} " + " ".join(slacks[label]))
+                if float(slacks[label][0]) < 0:
+                    negative.append(f"{title} {label} {slacks[label][0]} ps")
         print(f"{title} worst {worst:.1f}")
+        if worst < 0:
+            negative.append(f"{title} worst {worst:.1f} ps")
 
     hier = read_stat(units / "stat.txt")
     top = "sx_lif_top"
@@ -170,6 +180,9 @@ def main():
         spread = f"{each[0]}" if len(each) == 1 else f"{each[0]}-{each[-1]}"
         total = sum(count.get(name, 0) * sizes[name] for name in matched)
         print(f"unit {unit:18s} instances {number:3d} cells {spread:>11s} total {total}")
+
+    if negative:
+        fail("negative slack: " + ", ".join(negative))
 
 if __name__ == "__main__":
     main()

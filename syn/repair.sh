@@ -49,12 +49,17 @@ macros="fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fa
   echo "close \$stat"
   echo "exit"
 } > "$dir/repair.tcl"
-rm -f "$dir/netlist_repair.v" "$dir/repair_stat.txt"
+rm -f "$dir/netlist_repair.v" "$dir/repair_stat.txt" "$dir/repair_summary.txt"
 openroad -no_init -exit "$dir/repair.tcl" > "$dir/repair.log" 2>&1 || true
 
+number='^-?[0-9]+(\.[0-9]*)?([eE][-+]?[0-9]+)?$'
 slack=$(awk '/^worst_slack_repair/ {print $2}' "$dir/repair.log")
-if [ -z "$slack" ] || [ ! -s "$dir/netlist_repair.v" ] || [ ! -s "$dir/repair_stat.txt" ]; then
+if ! [[ $slack =~ $number ]] || [ ! -s "$dir/netlist_repair.v" ] || [ ! -s "$dir/repair_stat.txt" ]; then
   echo "repair: $top: no timing result (see $dir/repair.log)" >&2
   exit 1
 fi
 printf '%-12s after repair_design  worst slack %10s ps\n' "$top" "$slack" | tee "$dir/repair_summary.txt"
+if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+  echo "repair: $top: negative slack $slack ps (see $dir/timing_repair.txt)" >&2
+  exit 1
+fi

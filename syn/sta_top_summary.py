@@ -95,6 +95,14 @@ def main():
     text = "\n".join(lines)
     print(text)
     (out / "summary.txt").write_text(text + "\n")
+
+    negative = [f"{name} {unit['slack']:.1f} ps" for name, unit in units.items()
+                if unit["slack"] < 0]
+    if design < 0:
+        negative.insert(0, f"design {design:.1f} ps")
+    if negative:
+        print(f"sta_top: negative slack: {', '.join(negative)}", file=sys.stderr)
+        return 1
     return 0
 
 

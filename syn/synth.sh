@@ -11,6 +11,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 platform=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7
 out=$root/build/syn/$top
 mkdir -p "$out/lib"
+rm -f "$out/netlist.v" "$out/summary.txt"
 
 # Slow-corner cells
 libs=()
@@ -54,7 +55,18 @@ files=$(grep -v '^\s*//' "${SX_FILELIST:-$root/rtl/sx_top.f}" | grep -v '^\s*$' 
 } > "$out/synth.ys"
 TMPDIR=/tmp yosys -q -l "$out/yosys.log" -s "$out/synth.ys" > /dev/null
 
-# OpenSTA
+# OpenSTA. A caller that times the netlist with its own constraints sets
+# SX_SYNTH_TIMING=0, and only the cell count is reported.
+if [ "${SX_SYNTH_TIMING:-1}" = 0 ]; then
+  cells=$(awk '$NF == "cells" {n=$1} END {print n}' "$out/stat.txt")
+  if ! [[ $cells =~ ^[0-9]+$ ]]; then
+    echo "synth: $top: cell count missing (see $out)" >&2
+    exit 1
+  fi
+  printf '%-12s cells %8s  not timed here\n' "$top" "$cells" | tee "$out/summary.txt"
+  exit 0
+fi
+
 {
   for l in "${libs[@]}" "${macros[@]}"; do echo "read_liberty $l"; done
   echo "read_verilog $out/netlist.v"
@@ -73,10 +85,18 @@ TMPDIR=/tmp yosys -q -l "$out/yosys.log" -s "$out/synth.ys" > /dev/null
 } > "$out/sta.tcl"
 sta -no_init -exit "$out/sta.tcl" > "$out/sta.log" 2>&1 || true
 
+# -----------------------------------------------------------------------------
+# Result
+# -----------------------------------------------------------------------------
+number='^-?[0-9]+(\.[0-9]*)?([eE][-+]?[0-9]+)?$'
 cells=$(awk '$NF == "cells" {n=$1} END {print n}' "$out/stat.txt")
 slack=$(awk '/^worst_slack/ {print $2}' "$out/sta.log")
-if [ -z "$cells" ] || [ -z "$slack" ]; then
-  echo "synth: $top: report section missing (see $out)" >&2
+if ! [[ $cells =~ ^[0-9]+$ ]] || ! [[ $slack =~ $number ]]; then
+  echo "synth: $top: cell count or worst slack missing (see $out)" >&2
   exit 1
 fi
 printf '%-12s cells %8s  worst slack %10s ps\n' "$top" "$cells" "$slack" | tee "$out/summary.txt"
+if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+  echo "synth: $top: negative slack $slack ps (see $out/timing.txt)" >&2
+  exit 1
+fi

@@ -10,11 +10,25 @@ mkdir -p "$out"
 
 source "$root/syn/units.sh"
 
+# A unit with negative slack as mapped is still repaired, so that the
+# linked runs below have every netlist, and it is reported as failed.
+synth_unit() {
+  local unit=$1
+  {
+    SX_FILELIST=$out/$unit.f bash "$root/syn/synth.sh" "$unit" || echo "synth: $unit failed"
+    if [ -s "$out/$unit/netlist.v" ]; then
+      bash "$root/syn/repair.sh" "$unit" || echo "synth: $unit failed after repair_design"
+    fi
+  } > "$out/$unit.run.log" 2>&1
+}
+export -f synth_unit
+export root out
+
 jobs=${SYNTH_JOBS:-4}
 for unit in "${!sx_unit_files[@]}"; do
   echo "${sx_unit_files[$unit]}" | tr ' ' '\n' | grep -v '^$' > "$out/$unit.f"
   echo "$unit"
-done | xargs -P "$jobs" -I{} bash -c "(SX_FILELIST=$out/{}.f bash $root/syn/synth.sh {} && bash $root/syn/repair.sh {}) > $out/{}.run.log 2>&1 || echo 'synth: {} failed' >> $out/{}.run.log"
+done | xargs -P "$jobs" -I{} bash -c 'synth_unit {}'
 
 # Whole design, linked from the unit netlists as mapped and again from the
 # netlists buffered by repair_design. The flat synthesis of sx_top
@@ -31,11 +45,10 @@ fi
 
 for unit in "${!sx_unit_files[@]}" sx_top; do
   [ "$unit" = sx_top ] && [ "${SYNTH_FLAT_TOP:-0}" != 1 ] && continue
-  if [ -f "$out/$unit/summary.txt" ] && ! grep -q failed "$out/$unit.run.log"; then
-    cat "$out/$unit/summary.txt"
-    [ -f "$out/$unit/repair_summary.txt" ] && cat "$out/$unit/repair_summary.txt"
-  else
-    echo "synth: $unit: no result (see $out/$unit.run.log)"
+  [ -f "$out/$unit/summary.txt" ] && cat "$out/$unit/summary.txt"
+  [ -f "$out/$unit/repair_summary.txt" ] && cat "$out/$unit/repair_summary.txt"
+  if [ ! -f "$out/$unit/summary.txt" ] || grep -q failed "$out/$unit.run.log"; then
+    echo "synth: $unit: failed or no result (see $out/$unit.run.log)"
     fail=1
   fi
 done

@@ -9,19 +9,23 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 export TMPDIR=/tmp
 
-# Default order, smallest first. lif stands for the line interface units.
+# With no argument, every unit that has passed its layout, smallest first.
+# lif stands for the line interface units.
+names=("$@")
+if [ ${#names[@]} -eq 0 ]; then
+  names=(sx_dat_ptr sx_itr_map sx_itr_sched sx_aln_tx sx_dat_dly sx_syn_lane sx_syn_lane_slp
+         sx_syn_lane_enc sx_syn_lane_enc_slp sx_itr_scan sx_enc_mux sx_dat_bank sx_csr
+         sx_ilv_wr sx_dat_fq sx_itr_adm sx_itr_xq sx_aln_rx sx_enc_solve lif)
+fi
+
 units=()
-for unit in "$@"; do
+for unit in "${names[@]}"; do
   if [ "$unit" = lif ]; then
     units+=($(sed -n 's/^SX_LIF_UNITS *:= *//p' "$root/syn/pnr/units.mk"))
   else
     units+=("$unit")
   fi
 done
-if [ ${#units[@]} -eq 0 ]; then
-  units=(sx_aln_tx sx_csr sx_aln_rx sx_dat_ptr sx_itr_map sx_dat_dly sx_itr_sched sx_itr_scan
-         sx_enc_mux sx_dat_bank sx_ilv_wr sx_syn_lane sx_dat_fq sx_itr_adm sx_itr_xq sx_enc_par)
-fi
 
 run_unit() {
   local unit=$1
