@@ -159,94 +159,146 @@ Section 6 times every boundary of the synthesized design.
 4 Layout results
 ================
 
-Every row below was measured by ``make pnr PNR_UNITS=<unit>`` on the RTL
-of this tree and passed the check. Slacks are in ps after extraction, area
-is the placed cell area including macros, utilization is the final one of
-the core, and time and memory are the wall-clock time and the peak of the
-whole flow on a shared machine, mostly with two cores per run. The last
-column says whether rst_n was timed as data (section 3), so that the
-slacks include the recovery and removal checks of every flop with an
-asynchronous reset.
+Every row of this section was measured by ``make pnr PNR_UNITS=<unit>``
+and passed the check. Slacks are in ps after extraction, area is the
+placed cell area including macros, utilization is the final one of the
+core, and time and memory are the wall-clock time and the peak of the
+whole flow on a shared machine. Nets routed counts signal nets with at
+least two pins, and in every row it equals the number of such nets. The
+cell counts include the buffers, clock tree, tap and tie cells added by
+the flow but not filler cells.
 
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
-Unit or leaf  Cells   Macros  Area    Util   WC      WC     BC       BC     Nets    DRC  Time   Mem   Reset
-                              (µm²)   (%)    setup   hold   setup    hold   routed       (min)  (GB)  timed
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
-sx_aln_tx     1,149   0       166.0   58.3   1,085   20.5   1,324.7  26.0   1,260   0    7.4    1.3   yes
-sx_csr        4,402   0       539.0   44.7   544.0   13.1   1,023.0  19.3   4,222   0    22.5   3.5   yes
-sx_aln_rx     14,031  4       2,670   36.8   311.0   30.6   1,094.7  10.3   13,415  0    33.8   5.5   yes
-sx_dat_ptr    245     0       25.4    49.2   809.0   37.6   982.5    32.0   196     0    4.6    1.1   yes
-sx_dat_dly    1,866   3       1,008   31.5   1,254   21.3   1,401.3  18.9   1,512   0    5.7    1.8   yes
-sx_dat_bank   4,307   1       1,884   31.5   792.0   40.4   1,128.0  18.1   4,295   0    15.5   3.5   yes
-sx_dat_fq     8,749   0       942.4   39.8   490.0   44.4   1,048.0  34.1   8,598   0    101.6  9.8   no
-sx_itr_map    1,035   0       131.9   45.3   1,017   0.5    1,299.0  14.8   949     0    4.0    1.5   yes
-sx_itr_sched  1,005   0       118.0   45.9   1,092   24.1   1,311.7  24.2   889     0    7.1    1.3   yes
-sx_itr_scan   1,966   0       172.0   29.5   1,038   37.1   1,295.9  28.8   2,813   0    9.0    1.4   yes
-sx_itr_adm    9,996   0       1,430   46.0   780.1   8.2    1,178.0  10.1   10,357  0    67.7   3.7   yes
-sx_itr_xq     12,511  0       1,443   41.5   373.3   46.9   966.2    29.2   12,372  0    44.5   4.9   yes
-sx_syn_lane   1,901   2       441.6   38.0   988.1   19.5   1,216.9  18.9   1,802   0    5.9    1.7   yes
-sx_ilv_wr     7,071   0       706.6   47.1   621.7   13.7   1,065.6  22.6   6,957   0    15.9   2.7   yes
-sx_enc_mux    2,710   0       292.5   55.2   878.7   26.3   1,010.9  25.6   3,045   0    14.3   1.6   yes
-sx_enc_solve  19,162  0       3,414   42.4   848.7   9.0    1,178.8  13.0   18,847  0    47.1   8.1   yes
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====  =====
+4.1 Runs with clock uncertainty
+-------------------------------
 
-Nets routed counts signal nets with at least two pins, and in every row
-it equals the number of such nets. The cell counts include the buffers,
-clock tree, tap and tie cells added by the flow but not filler cells.
-Leaves were laid out with their default parameters, which are the values
-the decoder instantiates (sx_dat_dly with DELAY 4,793 and WIDTH 3, for
-example). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
+The units below were laid out on the RTL of this tree with the clock
+uncertainties of section 3 and with rst_n timed as data, so their slacks
+include the recovery and removal checks of every flop with an asynchronous
+reset. Only these rows sign off the constraints of this tree. Each run had
+two cores, beside one other layout and other work on the machine.
+
+===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+Unit or leaf         Cells  Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
+                                    (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
+===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+sx_syn_lane          2,052  2       452.5  38.9  994.6  31.2  1,170.7  17.7  1,953   0    4.7    1.7
+sx_syn_lane_slp      2,792  2       542.5  37.9  916.6  32.1  1,157.9  18.0  2,658   0    9.6    3.1
+sx_syn_lane_enc      2,555  2       497.6  38.9  875.2  24.7  1,160.9  16.0  2,440   0    8.5    1.8
+sx_syn_lane_enc_slp  2,270  2       470.4  39.0  878.6  30.6  1,151.1  14.8  2,169   0    6.7    1.7
+===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+
+The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
+marked, and the hold buffers that the clock tree and global routing stages
+placed are listed below.
+
+===================  ============  =============  ============
+Unit or leaf         Removal (ps)  Recovery (ps)  Hold buffers
+===================  ============  =============  ============
+sx_syn_lane          +25.5 (BC)    +1,256.7       185
+sx_syn_lane_slp      +19.3 (BC)    +1,231.4       143
+sx_syn_lane_enc      +16.0 (BC)    +1,274.1       252
+sx_syn_lane_enc_slp  +23.0 (BC)    +1,262.2       254
+===================  ============  =============  ============
+
+sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
+of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
+of section 2, and they are listed below.
+
+====================  ====  ====  ==================================================
+Unit                  MODE  CODE  Lanes
+====================  ====  ====  ==================================================
+sx_syn_lane           0     0     decoder horizontal lanes 0 to 15
+sx_syn_lane_slp       0     1     decoder slope lanes 16 to 31, with the fold stage
+sx_syn_lane_enc       1     0     encoder remainder lanes 0 to 15
+sx_syn_lane_enc_slp   1     1     encoder remainder lanes 16 to 31
+====================  ====  ====  ==================================================
+
+Every variant has DEPTH 32 and ADDR_W 5, from the 512 rows of sx_syn.
+
+4.2 Earlier runs without uncertainty
+------------------------------------
+
+The rows below were measured before the uncertainties of section 3 were
+set. Their setup slacks hold no margin for clock jitter and their hold
+slacks none for clock tree variation, so they do not sign off the
+constraints of this tree. They are kept until each unit is laid out again.
+The last column says whether rst_n was timed as data.
+
+============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
+Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
+                              (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
+============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
+sx_aln_tx     1,149   0       166.0  58.3  1,085  20.5  1,324.7  26.0  1,260   0    7.4    1.3   yes
+sx_csr        4,402   0       539.0  44.7  544.0  13.1  1,023.0  19.3  4,222   0    22.5   3.5   yes
+sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
+sx_dat_ptr    245     0       25.4   49.2  809.0  37.6  982.5    32.0  196     0    4.6    1.1   yes
+sx_dat_dly    1,866   3       1,008  31.5  1,254  21.3  1,401.3  18.9  1,512   0    5.7    1.8   yes
+sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0    15.5   3.5   yes
+sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
+sx_itr_map    1,035   0       131.9  45.3  1,017  0.5   1,299.0  14.8  949     0    4.0    1.5   yes
+sx_itr_sched  1,005   0       118.0  45.9  1,092  24.1  1,311.7  24.2  889     0    7.1    1.3   yes
+sx_itr_scan   1,966   0       172.0  29.5  1,038  37.1  1,295.9  28.8  2,813   0    9.0    1.4   yes
+sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
+sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
+sx_ilv_wr     7,071   0       706.6  47.1  621.7  13.7  1,065.6  22.6  6,957   0    15.9   2.7   yes
+sx_enc_mux    2,710   0       292.5  55.2  878.7  26.3  1,010.9  25.6  3,045   0    14.3   1.6   yes
+sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
+============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
+
+The worst removal and recovery slacks of these runs (WC unless marked) and
+their hold buffers are listed below.
+
+============  ============  =============  ============
+Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
+============  ============  =============  ============
+sx_aln_tx     +31.4         +1,436.1       0
+sx_csr        +15.5         +1,046.7       0
+sx_aln_rx     +30.3         +991.2         18
+sx_dat_ptr    +32.0         +1,443.2       0
+sx_dat_dly    +23.6         +1,311.1       0
+sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
+sx_itr_map    +0.5          +1,491.3       0
+sx_itr_sched  +24.1         +1,304.3       0
+sx_itr_scan   +28.8         +1,340.2       0
+sx_itr_adm    +16.8         +1,345.0       67
+sx_itr_xq     +29.2         +1,121.7       0
+sx_ilv_wr     +27.0         +1,275.9       0
+sx_enc_mux    +25.6         +1,065.9       0
+sx_enc_solve  +9.0          +1,128.9       0
+============  ============  =============  ============
+
+The tightest of these runs is the removal check of sx_itr_map at +0.5 ps,
+which is also its worst WC hold slack. sx_dat_bank was laid out in an
+earlier run on the same RTL. sx_dat_fq passed on the RTL of this tree in
+an earlier run with the earlier false path from rst_n, so its slacks leave
+out the reset checks. Its layout needs about 10 GB for 100 minutes.
+sx_itr_xq passed at the fifth attempt. The four earlier runs were stopped
+in global and detailed routing when the shared machine ran short of
+memory.
+
+Each leaf was laid out with the parameter values that its parent
+instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
+but sx_syn_lane these are its module defaults (sx_dat_dly with DELAY 4,793
+and WIDTH 3, for example), and the four sx_syn_lane variants take theirs
+from ``syn/pnr/units.mk``. sx_ilv_wr was laid out as the receive instance
+(TX 0). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
 tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
-sx_syn_lane are fakeregfile_32x46.
-
-The worst removal and recovery slacks of ``6_finish.rpt`` (WC unless
-marked) and the hold buffers that the clock tree and global routing
-stages placed are listed below. The tightest is the removal check of
-sx_itr_map at +0.5 ps, which is also its worst WC hold slack.
-
-============  ===============  ================  ============
-Unit or leaf  Removal (ps)     Recovery (ps)     Hold buffers
-============  ===============  ================  ============
-sx_aln_tx     +31.4            +1,436.1          0
-sx_csr        +15.5            +1,046.7          0
-sx_aln_rx     +30.3            +991.2            18
-sx_dat_ptr    +32.0            +1,443.2          0
-sx_dat_dly    +23.6            +1,311.1          0
-sx_dat_bank   +30.5 (BC)       +1,323.0          not recorded
-sx_itr_map    +0.5             +1,491.3          0
-sx_itr_sched  +24.1            +1,304.3          0
-sx_itr_scan   +28.8            +1,340.2          0
-sx_itr_adm    +16.8            +1,345.0          67
-sx_itr_xq     +29.2            +1,121.7          0
-sx_syn_lane   +20.3            +1,347.4          34
-sx_ilv_wr     +27.0            +1,275.9          0
-sx_enc_mux    +25.6            +1,065.9          0
-sx_enc_solve  +9.0             +1,128.9          0
-============  ===============  ================  ============
-
-sx_dat_bank was laid out in an earlier run on the same RTL. sx_dat_fq
-passed on the RTL of this tree in an earlier run with the earlier false
-path from rst_n, so its slacks leave out the reset checks. Its repeat
-needs about 10 GB for 100 minutes and was not made, to leave memory for
-the gate-level builds of the gate-level simulation datasheet. The first
-run of sx_syn_lane on this tree routed clean with −1.5 ps of hold slack
-at BC, and the second, with the hold target of section 2, passed.
-sx_itr_xq passed on this tree at the fifth attempt. The four earlier runs
-were stopped in global and detailed routing when the shared machine ran
-short of memory, and this run finished in 45 minutes at a peak of 4.9 GB.
+each sx_syn_lane variant are fakeregfile_32x46.
 
 5 Units not laid out
 ====================
 
-The units and leaves below have no passing layout. A whole unit is covered
-by the layout of its leaves where those passed.
+The units and leaves below have no passing layout. Where the leaves of a
+whole unit passed, they cover the unit's logic inside them, but the logic
+that a unit holds outside its leaves is in no layout (last row).
 
 ==================  ==========  ===============================================
 Unit or leaf        Cells       Reason
 ==================  ==========  ===============================================
-sx_syn, whole       48,143      not run. Its leaf sx_syn_lane passed, and
-                                the rest of sx_syn is 32 instances of it
-                                with their port wiring.
+sx_syn, whole       48,143      not run. Its four lane variants are
+                                laid out in section 4, and the rest of
+                                sx_syn is 32 instances of them with their
+                                port wiring and the segment decode.
 sx_ilv, whole       32,719      first run at 30 % utilization stopped by
                                 global routing overflow (GRT-0116, 139
                                 overflowing edges of 5.4 M, at the read
@@ -264,7 +316,12 @@ sx_itr, whole       363,099     larger than what routes on this machine.
 sx_dat, whole       429,751     larger than what routes on this machine.
                                 Its four leaves passed (section 4).
 sx_enc, whole       88,372      not run. Its leaves sx_enc_mux and
-                                sx_enc_solve passed.
+                                sx_enc_solve passed, and its sx_syn lanes
+                                are the encoder variants of sx_syn_lane.
+sx_ilv_wr, TX 1     not         not run. The encoder instance of the
+                    counted     leaf leaves out the FEC word handling of
+                                the receive instance (TX 0) that section 4
+                                lists.
 sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
                                 its leaves sx_bdc_loc and sx_bdc_pos
 sx_bdc_loc          24,777      two runs, both without a result, and not
@@ -317,6 +374,14 @@ sx_enc_buf          21,917      two runs on this tree. The first, at 30 %
                                 global routing, for lack of time, so
                                 detailed routing and the final timing were
                                 not reached.
+Own logic of        not         in no layout. This is the logic of sx_dat
+sx_dat, sx_itr      counted     outside its leaves (the flip lanes and the
+and sx_enc                      routing from 32 queues to 96 macros), of
+                                sx_itr (the ownership pipe and the
+                                write-back muxing) and of sx_enc outside
+                                its leaves. It is covered only by the
+                                linked timing of section 6, with no wire,
+                                no clock tree and setup only.
 ==================  ==========  ===============================================
 
 The cell counts of the whole units are as mapped by ``make synth`` on this
@@ -347,6 +412,10 @@ is still repaired, so that both linked runs have every netlist.
 
 6.1 Results
 -----------
+
+The figures of sections 6.1 and 6.3 were measured before the clock
+uncertainties of section 3 were set, so they hold no margin for jitter or
+clock tree variation.
 
 The worst setup slack at the endpoints of each unit instance is listed
 below for both runs, with the start point of that path. Cells are those of
@@ -684,46 +753,48 @@ The cell counts are those of section 7.2. The utilization of sx_lif_dsk
 leaves room for its macros, as in the other units that hold register
 files, and its hold repair aims at +20 ps (section 2).
 
-Every unit passed, each on the RTL of this tree and with the reset ports
-timed as data, so its slacks include the recovery and removal checks of
-the synchronized resets that the top passes to it. The rows are listed
-below with the columns of section 4.
+The units below were laid out on the RTL of this tree with the clock
+uncertainties of section 7.1 and with the reset ports timed as data, so
+their slacks include the recovery and removal checks of the synchronized
+resets that the top passes to them. Only these rows sign off the
+constraints of this tree. The columns are those of section 4.
 
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
-Unit          Cells   Macros  Area    Util   WC      WC     BC       BC     Nets    DRC  Time   Mem
-                              (µm²)   (%)    setup   hold   setup    hold   routed       (min)  (GB)
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
-sx_lif_rxq    7,328   0       1,047   40.8   1,076   31.0   1,408.7  25.5   6,775   0    60.2   3.1
-sx_lif_lane   3,621   0       494.3   42.6   511.1   31.2   1,170.8  24.7   3,345   0    24.5   2.0
-sx_lif_dsk    5,440   4       1,691   23.0   659.3   19.0   1,229.4  2.9    4,991   0    23.5   4.0
-sx_lif_rxm    8,191   0       1,394   43.6   1,098   10.2   1,324.7  17.6   7,738   0    24.0   3.8
-sx_lif_tx     28,190  0       4,528   42.2   800.3   6.7    1,252.9  14.8   26,587  0    85.2   11.0
-sx_lif_csr    3,348   0       419.1   44.6   814.8   13.4   1,176.3  19.8   3,158   0    21.3   1.9
-============  ======  ======  ======  =====  ======  =====  =======  =====  ======  ===  =====  ====
+No line interface unit has been laid out with the uncertainties yet.
 
-The worst removal and recovery slacks of ``6_finish.rpt`` (WC) and the
-hold buffers placed by the clock tree and global routing stages are listed
+The rows below are earlier runs on the RTL of this tree, made before the
+uncertainties of section 7.1 were set, with the reset ports timed as data.
+They passed, but they do not sign off the constraints of this tree.
+
+===========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+Unit         Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
+                             (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
+===========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+sx_lif_rxq   7,328   0       1,047  40.8  1,076  31.0  1,408.7  25.5  6,775   0    60.2   3.1
+sx_lif_lane  3,621   0       494.3  42.6  511.1  31.2  1,170.8  24.7  3,345   0    24.5   2.0
+sx_lif_dsk   5,440   4       1,691  23.0  659.3  19.0  1,229.4  2.9   4,991   0    23.5   4.0
+sx_lif_rxm   8,191   0       1,394  43.6  1,098  10.2  1,324.7  17.6  7,738   0    24.0   3.8
+sx_lif_tx    28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
+sx_lif_csr   3,348   0       419.1  44.6  814.8  13.4  1,176.3  19.8  3,158   0    21.3   1.9
+===========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+
+Their worst removal and recovery slacks (WC) and hold buffers are listed
 below.
 
-============  ===============  ================  ============
-Unit          Removal (ps)     Recovery (ps)     Hold buffers
-============  ===============  ================  ============
-sx_lif_rxq    +25.5            +1,290.4          0
-sx_lif_lane   +46.4            +1,262.4          0
-sx_lif_dsk    +23.7            +1,041.4          1,162
-sx_lif_rxm    +11.8            +1,178.4          14
-sx_lif_tx     +25.8            +1,021.4          9
-sx_lif_csr    +21.3            +1,086.8          0
-============  ===============  ================  ============
+===========  ============  =============  ============
+Unit         Removal (ps)  Recovery (ps)  Hold buffers
+===========  ============  =============  ============
+sx_lif_rxq   +25.5         +1,290.4       0
+sx_lif_lane  +46.4         +1,262.4       0
+sx_lif_dsk   +23.7         +1,041.4       1,162
+sx_lif_rxm   +11.8         +1,178.4       14
+sx_lif_tx    +25.8         +1,021.4       9
+sx_lif_csr   +21.3         +1,086.8       0
+===========  ============  =============  ============
 
-sx_lif_lane and sx_lif_csr were laid out on the same RTL in an earlier
-run. sx_lif_dsk took two runs on this tree: at 20 % utilization without
-the hold target it routed clean with −11.4 ps of hold slack at BC, and the
-second run with the +20 ps target passed. An earlier attempt at 30 %
-utilization was stopped in detailed routing for time. sx_lif_tx, the
-largest unit, ran 85 minutes with two cores and peaked at 11.0 GB in
-detailed routing. sx_lif_rxq, sx_lif_rxm and sx_lif_tx passed on their
-first full run.
+sx_lif_dsk took two runs. At 20 % utilization without the hold target it
+routed clean with −11.4 ps of hold slack at BC, and the second run with
+the +20 ps target passed. sx_lif_tx, the largest unit, ran 85 minutes with
+two cores and peaked at 11.0 GB in detailed routing.
 
 7.5 Netlist checks
 ------------------
