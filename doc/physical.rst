@@ -177,17 +177,19 @@ include the recovery and removal checks of every flop with an asynchronous
 reset. Only these rows sign off the constraints of this tree. Each run had
 two cores, beside one other layout and other work on the machine.
 
-===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-Unit or leaf         Cells  Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
-                                    (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
-===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-sx_syn_lane          2,052  2       452.5  38.9  994.6  31.2  1,170.7  17.7  1,953   0    4.7    1.7
-sx_syn_lane_slp      2,792  2       542.5  37.9  916.6  32.1  1,157.9  18.0  2,658   0    9.6    3.1
-sx_syn_lane_enc      2,555  2       497.6  38.9  875.2  24.7  1,160.9  16.0  2,440   0    8.5    1.8
-sx_syn_lane_enc_slp  2,270  2       470.4  39.0  878.6  30.6  1,151.1  14.8  2,169   0    6.7    1.7
-sx_itr_map           1,036  0       132.7  45.6  966.6  2.5   1,246.3  5.4   950     0    4.6    1.3
-sx_dat_ptr           245    0       25.4   49.2  759.0  17.6  932.5    12.0  196     0    2.7    1.1
-===================  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+Unit or leaf         Cells  Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
+                                    (µm²)  (%)   setup    hold  setup    hold  routed       (min)  (GB)
+===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+sx_syn_lane          2,052  2       452.5  38.9  994.6    31.2  1,170.7  17.7  1,953   0    4.7    1.7
+sx_syn_lane_slp      2,792  2       542.5  37.9  916.6    32.1  1,157.9  18.0  2,658   0    9.6    3.1
+sx_syn_lane_enc      2,555  2       497.6  38.9  875.2    24.7  1,160.9  16.0  2,440   0    8.5    1.8
+sx_syn_lane_enc_slp  2,270  2       470.4  39.0  878.6    30.6  1,151.1  14.8  2,169   0    6.7    1.7
+sx_itr_map           1,036  0       132.7  45.6  966.6    2.5   1,246.3  5.4   950     0    4.6    1.3
+sx_dat_ptr           245    0       25.4   49.2  759.0    17.6  932.5    12.0  196     0    2.7    1.1
+sx_dat_dly           1,871  3       1,008  31.5  1,188.4  1.0   1,353.5  1.3   1,516   0    6.7    1.9
+sx_itr_sched         1,005  0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.5    1.3
+===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
 marked, and the hold buffers that the clock tree and global routing stages
@@ -202,6 +204,8 @@ sx_syn_lane_enc      +16.0 (BC)    +1,274.1       252
 sx_syn_lane_enc_slp  +23.0 (BC)    +1,262.2       254
 sx_itr_map           +2.5          +1,417.3       1
 sx_dat_ptr           +12.0 (BC)    +1,393.2       0
+sx_dat_dly           +9.0 (BC)     +1,266.3       3
+sx_itr_sched         +4.3 (BC)     +1,254.1       0
 ===================  ============  =============  ============
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
@@ -235,10 +239,8 @@ Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    D
 sx_aln_tx     1,149   0       166.0  58.3  1,085  20.5  1,324.7  26.0  1,260   0    7.4    1.3   yes
 sx_csr        4,402   0       539.0  44.7  544.0  13.1  1,023.0  19.3  4,222   0    22.5   3.5   yes
 sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
-sx_dat_dly    1,866   3       1,008  31.5  1,254  21.3  1,401.3  18.9  1,512   0    5.7    1.8   yes
 sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0    15.5   3.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
-sx_itr_sched  1,005   0       118.0  45.9  1,092  24.1  1,311.7  24.2  889     0    7.1    1.3   yes
 sx_itr_scan   1,966   0       172.0  29.5  1,038  37.1  1,295.9  28.8  2,813   0    9.0    1.4   yes
 sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
@@ -256,9 +258,7 @@ Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 sx_aln_tx     +31.4         +1,436.1       0
 sx_csr        +15.5         +1,046.7       0
 sx_aln_rx     +30.3         +991.2         18
-sx_dat_dly    +23.6         +1,311.1       0
 sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
-sx_itr_sched  +24.1         +1,304.3       0
 sx_itr_scan   +28.8         +1,340.2       0
 sx_itr_adm    +16.8         +1,345.0       67
 sx_itr_xq     +29.2         +1,121.7       0
