@@ -61,16 +61,18 @@ Macro halo                MACRO_PLACE_HALO = 2 2
 Empty GDS cells           GDS_ALLOW_EMPTY = fake.*
 Core                      aspect ratio 1, margin 2 um, utilization per unit
 Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
-Cores                     NUM_CORES = 3 by default (2 or 3 in the
-                          runs of section 4)
+Cores                     NUM_CORES = 3 by default, 2 in the runs
+                          with clock uncertainty (section 4.1)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
-Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, sx_syn_lane and
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, the four
+                          sx_syn_lane variants, sx_aln_tx and
                           sx_lif_dsk, passed to repair_timing as
                           -max_buffer_percent by ``syn/pnr/buffers.tcl``
                           (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL), flow
                           default 20 elsewhere
-Hold repair target        HOLD_MARGIN = 20 ps in sx_syn_lane and sx_lif_dsk,
-                          passed to the flow as HOLD_SLACK_MARGIN, flow
+Hold repair target        HOLD_MARGIN = 20 ps in the four sx_syn_lane
+                          variants, sx_aln_tx and sx_lif_dsk, passed to
+                          the flow as HOLD_SLACK_MARGIN, flow
                           default 0 elsewhere
 ========================  ===================================================
 
@@ -87,12 +89,12 @@ Hold repair works on the parasitics estimated from placement and global
 routing, and the slack after extraction of the detailed routes can fall
 a few picoseconds below what the repair reached. sx_lif_dsk ended at
 −11.4 ps and sx_syn_lane at −1.5 ps of hold slack at BC this way, both at
-the data pins of their register files. These two units therefore repair
-hold to +20 ps, which leaves room for that drift without lowering any
-check. The target is positive, so it only adds hold buffers. Both units
-then also need the buffer limit raised, because the 20 % default stopped
-the repair of sx_lif_dsk at the clock tree stage (RSZ-0060 after 858
-buffers).
+the data pins of their register files, and sx_aln_tx at −0.9 ps at WC,
+at a data input port. These units therefore repair hold to +20 ps, which
+leaves room for that drift without lowering any check. The target is
+positive, so it only adds hold buffers. They then also need the buffer
+limit raised, because the 20 % default stopped the repair of sx_lif_dsk
+at the clock tree stage (RSZ-0060 after 858 buffers).
 
 The final report hook runs after extraction and writes
 ``6_corners.rpt``, which holds the worst setup and hold slack of each
@@ -189,6 +191,8 @@ sx_itr_map           1,036  0       132.7  45.6  966.6    2.5   1,246.3  5.4   9
 sx_dat_ptr           245    0       25.4   49.2  759.0    17.6  932.5    12.0  196     0    2.7    1.1
 sx_dat_dly           1,871  3       1,008  31.5  1,188.4  1.0   1,353.5  1.3   1,516   0    6.7    1.9
 sx_itr_sched         1,005  0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.5    1.3
+sx_aln_tx            1,521  0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1,630   0    5.2    1.3
+sx_itr_scan          1,966  0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
 ===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -206,7 +210,16 @@ sx_itr_map           +2.5          +1,417.3       1
 sx_dat_ptr           +12.0 (BC)    +1,393.2       0
 sx_dat_dly           +9.0 (BC)     +1,266.3       3
 sx_itr_sched         +4.3 (BC)     +1,254.1       0
+sx_aln_tx            +23.6 (BC)    +1,361.2       369
+sx_itr_scan          +6.8 (BC)     +1,290.9       0
 ===================  ============  =============  ============
+
+The tightest figure is the removal check of sx_itr_map at +2.5 ps, which
+is also its worst WC hold slack. sx_aln_tx took two runs. The first routed
+clean with −0.9 ps of hold slack at WC, at a data input port (sys_tx_data
+to its output register), so the second repaired hold to +20 ps with the
+buffer limit raised, as in sx_syn_lane (section 2), and passed with 369
+hold buffers.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
@@ -236,12 +249,10 @@ The last column says whether rst_n was timed as data.
 Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
                               (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-sx_aln_tx     1,149   0       166.0  58.3  1,085  20.5  1,324.7  26.0  1,260   0    7.4    1.3   yes
 sx_csr        4,402   0       539.0  44.7  544.0  13.1  1,023.0  19.3  4,222   0    22.5   3.5   yes
 sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
 sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0    15.5   3.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
-sx_itr_scan   1,966   0       172.0  29.5  1,038  37.1  1,295.9  28.8  2,813   0    9.0    1.4   yes
 sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
 sx_ilv_wr     7,071   0       706.6  47.1  621.7  13.7  1,065.6  22.6  6,957   0    15.9   2.7   yes
@@ -255,11 +266,9 @@ their hold buffers are listed below.
 ============  ============  =============  ============
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
-sx_aln_tx     +31.4         +1,436.1       0
 sx_csr        +15.5         +1,046.7       0
 sx_aln_rx     +30.3         +991.2         18
 sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
-sx_itr_scan   +28.8         +1,340.2       0
 sx_itr_adm    +16.8         +1,345.0       67
 sx_itr_xq     +29.2         +1,121.7       0
 sx_ilv_wr     +27.0         +1,275.9       0

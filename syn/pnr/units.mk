@@ -10,9 +10,12 @@
 # -----------------------------------------------------------------------------
 # Whole units
 # -----------------------------------------------------------------------------
-sx_aln_tx_TOP   := sx_aln_tx
-sx_aln_tx_FILES := sx_aln_tx.v
-sx_aln_tx_UTIL  := 40
+# Input hold at the data ports fell below zero after extraction
+sx_aln_tx_TOP            := sx_aln_tx
+sx_aln_tx_FILES          := sx_aln_tx.v
+sx_aln_tx_UTIL           := 40
+sx_aln_tx_HOLD_MARGIN    := 20
+sx_aln_tx_BUFFER_PERCENT := 100
 
 sx_csr_TOP      := sx_csr
 sx_csr_FILES    := sx_csr.v sx_csr_cnt.v
