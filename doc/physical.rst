@@ -766,13 +766,14 @@ their slacks include the recovery and removal checks of the synchronized
 resets that the top passes to them. Only these rows sign off the
 constraints of this tree. The columns are those of section 4.
 
-===========  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-Unit         Cells  Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
-                            (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
-===========  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-sx_lif_lane  3,617  0       493.9  42.5  468.7  9.5   1,098.9  8.4   3,343   0    15.7   2.2
-sx_lif_csr   3,359  0       419.2  44.6  783.2  1.8   1,135.6  4.2   3,168   0    9.8    3.7
-===========  =====  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+===========  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+Unit         Cells  Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
+                            (µm²)  (%)   setup    hold  setup    hold  routed       (min)  (GB)
+===========  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+sx_lif_lane  3,617  0       493.9  42.5  468.7    9.5   1,098.9  8.4   3,343   0    15.7   2.2
+sx_lif_csr   3,359  0       419.2  44.6  783.2    1.8   1,135.6  4.2   3,168   0    9.8    3.7
+sx_lif_rxq   7,332  0       1,048  40.9  1,058.1  7.3   1,365.9  3.4   6,773   0    36.4   3.5
+===========  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
 marked, and the hold buffers placed by the clock tree and global routing
@@ -783,6 +784,7 @@ Unit         Removal (ps)  Recovery (ps)  Hold buffers
 ===========  ============  =============  ============
 sx_lif_lane  +25.9 (BC)    +1,208.5       0
 sx_lif_csr   +15.8 (BC)    +1,077.4       9
+sx_lif_rxq   +3.4 (BC)     +1,265.4       0
 ===========  ============  =============  ============
 
 The rows below are earlier runs on the RTL of this tree, made before the
@@ -793,7 +795,6 @@ They passed, but they do not sign off the constraints of this tree.
 Unit        Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
                             (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
 ==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-sx_lif_rxq  7,328   0       1,047  40.8  1,076  31.0  1,408.7  25.5  6,775   0    60.2   3.1
 sx_lif_dsk  5,440   4       1,691  23.0  659.3  19.0  1,229.4  2.9   4,991   0    23.5   4.0
 sx_lif_rxm  8,191   0       1,394  43.6  1,098  10.2  1,324.7  17.6  7,738   0    24.0   3.8
 sx_lif_tx   28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
@@ -805,7 +806,6 @@ below.
 ==========  ============  =============  ============
 Unit        Removal (ps)  Recovery (ps)  Hold buffers
 ==========  ============  =============  ============
-sx_lif_rxq  +25.5         +1,290.4       0
 sx_lif_dsk  +23.7         +1,041.4       1,162
 sx_lif_rxm  +11.8         +1,178.4       14
 sx_lif_tx   +25.8         +1,021.4       9
@@ -815,6 +815,10 @@ sx_lif_dsk took two runs. At 20 % utilization without the hold target it
 routed clean with −11.4 ps of hold slack at BC, and the second run with
 the +20 ps target passed. sx_lif_tx, the largest unit, ran 85 minutes with
 two cores and peaked at 11.0 GB in detailed routing.
+
+The first run of sx_lif_rxm with the uncertainties routed clean with −0.3
+ps of hold slack at WC, at a data input port (dsk_data to its input
+register), and failed the check.
 
 7.5 Netlist checks
 ------------------

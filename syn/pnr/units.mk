@@ -166,10 +166,13 @@ sx_lif_dsk_UTIL   := 20
 sx_lif_dsk_HOLD_MARGIN := 20
 sx_lif_dsk_BUFFER_PERCENT := 100
 
-sx_lif_rxm_TOP    := sx_lif_rxm
-sx_lif_rxm_FILES  := sx_lif_rxm.v
-sx_lif_rxm_SDC    := sx_lif.sdc
-sx_lif_rxm_UTIL   := 40
+# Input hold at the data ports fell below zero after extraction
+sx_lif_rxm_TOP            := sx_lif_rxm
+sx_lif_rxm_FILES          := sx_lif_rxm.v
+sx_lif_rxm_SDC            := sx_lif.sdc
+sx_lif_rxm_UTIL           := 40
+sx_lif_rxm_HOLD_MARGIN    := 20
+sx_lif_rxm_BUFFER_PERCENT := 100
 
 sx_lif_tx_TOP     := sx_lif_tx
 sx_lif_tx_FILES   := sx_lif_tx.v sx_lif_afifo.v sx_lif_tx_frm.v sx_lif_tx_lane.v sx_lif_tx_req.v \
