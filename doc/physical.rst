@@ -221,7 +221,9 @@ is also its worst WC hold slack. sx_aln_tx took two runs. The first routed
 clean with −0.9 ps of hold slack at WC, at a data input port (sys_tx_data
 to its output register), so the second repaired hold to +20 ps with the
 buffer limit raised, as in sx_syn_lane (section 2), and passed with 369
-hold buffers.
+hold buffers. The first run of sx_ilv_wr with the uncertainties routed
+clean with −1.4 ps of hold slack at WC, again at a data input port
+(ilv_in_data to its input register), and failed the check.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit

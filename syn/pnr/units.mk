@@ -4,8 +4,9 @@
 # Each unit names its top module, its files below rtl/, its top parameters
 # and its core utilization in percent. ROM_BITS raises the synthesis limit
 # on inferred read-only memories. BUFFER_PERCENT raises the buffer limit
-# of timing repair from the default of 20 % of the instance count. SDC
-# names a constraint file in syn/pnr other than sx.sdc.
+# of timing repair from the default of 20 % of the instance count, and
+# HOLD_MARGIN sets a positive hold repair target in ps. SDC names a
+# constraint file in syn/pnr other than sx.sdc.
 
 # -----------------------------------------------------------------------------
 # Whole units
@@ -17,13 +18,20 @@ sx_aln_tx_UTIL           := 40
 sx_aln_tx_HOLD_MARGIN    := 20
 sx_aln_tx_BUFFER_PERCENT := 100
 
-sx_csr_TOP      := sx_csr
-sx_csr_FILES    := sx_csr.v sx_csr_cnt.v
-sx_csr_UTIL     := 40
+# sx_csr and sx_aln_rx took the hold target of sx_aln_tx before their first
+# run with the clock uncertainties, because three units missed hold at their
+# data input ports without it
+sx_csr_TOP            := sx_csr
+sx_csr_FILES          := sx_csr.v sx_csr_cnt.v
+sx_csr_UTIL           := 40
+sx_csr_HOLD_MARGIN    := 20
+sx_csr_BUFFER_PERCENT := 100
 
-sx_aln_rx_TOP   := sx_aln_rx
-sx_aln_rx_FILES := sx_aln_rx.v sx_ram_2p.v
-sx_aln_rx_UTIL  := 35
+sx_aln_rx_TOP            := sx_aln_rx
+sx_aln_rx_FILES          := sx_aln_rx.v sx_ram_2p.v
+sx_aln_rx_UTIL           := 35
+sx_aln_rx_HOLD_MARGIN    := 20
+sx_aln_rx_BUFFER_PERCENT := 100
 
 # Receive interleaver, as instantiated in sx_rxc. Hold repair at the data
 # pins of its 64 register files needs more buffers than the default limit.
@@ -117,9 +125,12 @@ sx_ilv_store_TOP   := sx_ilv_store
 sx_ilv_store_FILES := sx_ilv_store.v sx_ram_2p.v
 sx_ilv_store_UTIL  := 30
 
-sx_ilv_wr_TOP     := sx_ilv_wr
-sx_ilv_wr_FILES   := sx_ilv_wr.v
-sx_ilv_wr_UTIL    := 40
+# Input hold at the data ports fell below zero after extraction
+sx_ilv_wr_TOP            := sx_ilv_wr
+sx_ilv_wr_FILES          := sx_ilv_wr.v
+sx_ilv_wr_UTIL           := 40
+sx_ilv_wr_HOLD_MARGIN    := 20
+sx_ilv_wr_BUFFER_PERCENT := 100
 
 sx_ilv_rd_TOP     := sx_ilv_rd
 sx_ilv_rd_FILES   := sx_ilv_rd.v
