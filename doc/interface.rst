@@ -157,9 +157,13 @@ is checked only at its expected position: a FAS with 6 or more of its 48
 bits wrong is badly errored, and OOF is declared after 5 consecutive
 badly errored FAS. Loss of frame (LOF) is declared when OOF persists for
 LOF_FRAMES frame periods (LOF rises at the LOF_FRAMES·510-th consecutive
-valid word received out of frame, the word that enters OOF included) and is cleared at the LOF_FRAMES·510-th
-consecutive word in frame, the word that enters the in-frame state
-included.
+valid word received out of frame, the word that enters OOF included) and is
+cleared at the LOF_FRAMES·510-th consecutive word in frame, the word that
+enters the in-frame state included. The run, the word that changed the
+state included, is compared at every valid word as reached or passed, so
+LOF_FRAMES 0 raises LOF with the word that enters OOF and clears it with
+the word that enters the in-frame state, and a value written below the run
+takes effect at the next valid word.
 
 The realigned word for line word k is bytes o to o+31 of the 64-byte pair
 (word k−1, word k), word k−1 first, where o is the offset in force. A FAS
@@ -169,15 +173,16 @@ takes a new value at the word whose pair completes the second FAS of the
 search. sof is driven only inside superframes (section 5.1). Output word k is driven
 SX_ALN_RX_LAT edges after line word k inside the block, and D counts it.
 
-The search runs only on words that arrive out of frame. The in-frame state
-is entered at word k when the FAS is found at offset o in the pair ending
-at word k and in the pair ending at word k−510. When several offsets
-qualify, the lowest is taken. Entering OOF clears the MFAS lock and its
-history.
+The search runs only on words that arrive out of frame (not on the word
+that enters OOF). The in-frame state is entered at word k when the FAS is
+found at offset o in the pair ending at word k and in the pair ending at
+word k−510. When several offsets qualify, the lowest is taken. Entering
+OOF clears the MFAS lock and its history.
 
 The OOF, LOF and MFAS lock states change SX_ALN_RX_LAT edges after the
 line word that causes the change, together with that word's realigned
-data. The realigned word built from the first word after reset takes
+data. A STATUS read that completes at that edge already returns the new
+state. The realigned word built from the first word after reset takes
 zeros for the missing previous word.
 
 The MFAS byte (the seventh byte of the frame) locks after two consecutive
@@ -186,7 +191,8 @@ lock is lost after 5 consecutive mismatches. A superframe starts at the
 frame whose flywheel MFAS[1:0] is 0, while in frame with lock (the frame
 on which lock is gained included), and only when no superframe is in
 progress. sys_rx_sof is high on words 0, 510, 1,020 and 1,530 of every
-superframe and low on every other word.
+superframe and low on every other word. A started superframe runs its
+2,040 valid words, sof included, whatever the aligner does meanwhile.
 
 5.2 Slips and flushes
 ---------------------
@@ -197,13 +203,13 @@ frame, so a FAS pattern in the payload has no effect while in frame.
 
 Superframe n is decoded only when the FAS checks of its frames 1 to 3 and
 of frame 0 of n+1 are not badly errored and the aligner stays in frame with
-MFAS lock up to that last check. Otherwise superframe n is flushed: it
-passes at D uncorrected and is counted in CNT_FLUSHED. The decision is
-taken with the first word after the last word of n. A flushed superframe
-is counted as flushed whether or not it was bypassed, and a bypassed
-superframe that is not flushed is counted neither as flushed nor as
-decoded. Words outside any
-superframe pass at D uncorrected with sys_rx_sof low.
+MFAS lock up to and including that last check. Otherwise superframe n is
+flushed: it passes at D uncorrected and is counted in CNT_FLUSHED. The
+decision is taken with the first word after the last word of n. A flushed
+superframe is counted as flushed whether or not it was bypassed, and a
+bypassed superframe that is not flushed is counted neither as flushed nor
+as decoded. Words outside any superframe pass at D uncorrected with
+sys_rx_sof low.
 
 5.3 Decoding
 ------------
@@ -211,11 +217,12 @@ superframe pass at D uncorrected with sys_rx_sof low.
 Every decoded superframe runs the schedule of the code definition. A
 correction that would not complete before its half-iteration deadline, or
 that finds its queue full, is refused and counted in CNT_DROPPED. It then
-touches neither the data nor the syndromes. Half-iterations and a final
-scan that would not end before the read-out deadline of their superframe
-are skipped and counted in CNT_SKIPPED, as section 5.4 states. With
-RX_BYPASS captured at a superframe start, that superframe is not decoded
-and passes uncorrected.
+touches neither the data nor the syndromes. Which corrections are refused
+is not specified, except that none is at a random BER of 1e-3 or less.
+Half-iterations and a final scan that would not end before the read-out
+deadline of their superframe are skipped and counted in CNT_SKIPPED, as
+section 5.4 states. With RX_BYPASS captured at a superframe start, that
+superframe is not decoded and passes uncorrected.
 
 5.4 Late superframes
 --------------------
@@ -272,17 +279,18 @@ t2039 − t119 > SX_TX_LATE_SPAN, where t119 and t2039 are the edges that
 sample its words 119 and 2,039 on sys_tx. Every FEC field of a late
 superframe is sent as zeros, while FAS, MFAS and payload leave unchanged.
 Lateness is judged whatever TX_FEC_EN was at the start of the superframe,
-so a late superframe is counted with FEC off too. It is counted in
-CNT_TX_LATE and sets the TX_LATE alarm at the edge t119 + D_enc, when its
-first FEC field leaves. The next superframe is encoded normally. A
-superframe that arrives within SF_MAX is never late.
+so a late superframe is counted with FEC off too. Its CNT_TX_LATE event is
+seen, and the TX_LATE alarm set, at the edge t119 + D_enc (section 7.1),
+when its first FEC field leaves. The next superframe is encoded normally.
+A superframe that arrives within SF_MAX is never late.
 
 7 Registers
 ===========
 
-Registers are 32 bits wide at word-aligned byte addresses. Unused bits read
-zero. The map is given in the following table (RO read-only, RW read and
-write, W1C write one to clear, RC read-only counter cleared by a write).
+Registers are 32 bits wide at word-aligned byte addresses. An address with
+paddr[1:0] nonzero is unmapped. Unused bits read zero. The map is given in
+the following table (RO read-only, RW read and write, W1C write one to
+clear, RC read-only counter cleared by a write).
 
 =======  ============  ====  ============  ==================================================
 Address  Name          Type  Reset         Content
