@@ -54,13 +54,20 @@ sx_itr_map_TOP    := sx_itr_map
 sx_itr_map_FILES  := sx_itr_map.v
 sx_itr_map_UTIL   := 40
 
-sx_itr_adm_TOP    := sx_itr_adm
-sx_itr_adm_FILES  := sx_itr_adm.v
-sx_itr_adm_UTIL   := 40
+# The admission leaves take the hold target of sx_aln_tx before their first
+# run with the clock uncertainties, because there is no time for a second.
+# Their defaults are the values that sx_itr passes at DEC_ENGINES 4.
+sx_itr_adm_TOP            := sx_itr_adm
+sx_itr_adm_FILES          := sx_itr_adm.v
+sx_itr_adm_UTIL           := 40
+sx_itr_adm_HOLD_MARGIN    := 20
+sx_itr_adm_BUFFER_PERCENT := 100
 
-sx_itr_xq_TOP     := sx_itr_xq
-sx_itr_xq_FILES   := sx_itr_xq.v
-sx_itr_xq_UTIL    := 40
+sx_itr_xq_TOP            := sx_itr_xq
+sx_itr_xq_FILES          := sx_itr_xq.v
+sx_itr_xq_UTIL           := 40
+sx_itr_xq_HOLD_MARGIN    := 20
+sx_itr_xq_BUFFER_PERCENT := 100
 
 sx_itr_sched_TOP   := sx_itr_sched
 sx_itr_sched_FILES := sx_itr_sched.v
