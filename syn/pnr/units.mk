@@ -4,23 +4,34 @@
 # Each unit names its top module, its files below rtl/, its top parameters
 # and its core utilization in percent. ROM_BITS raises the synthesis limit
 # on inferred read-only memories. BUFFER_PERCENT raises the buffer limit
-# of timing repair from the default of 20 % of the instance count. SDC
-# names a constraint file in syn/pnr other than sx.sdc.
+# of timing repair from the default of 20 % of the instance count, and
+# HOLD_MARGIN sets a positive hold repair target in ps. SDC names a
+# constraint file in syn/pnr other than sx.sdc.
 
 # -----------------------------------------------------------------------------
 # Whole units
 # -----------------------------------------------------------------------------
-sx_aln_tx_TOP   := sx_aln_tx
-sx_aln_tx_FILES := sx_aln_tx.v
-sx_aln_tx_UTIL  := 40
+# Input hold at the data ports fell below zero after extraction
+sx_aln_tx_TOP            := sx_aln_tx
+sx_aln_tx_FILES          := sx_aln_tx.v
+sx_aln_tx_UTIL           := 40
+sx_aln_tx_HOLD_MARGIN    := 20
+sx_aln_tx_BUFFER_PERCENT := 100
 
-sx_csr_TOP      := sx_csr
-sx_csr_FILES    := sx_csr.v sx_csr_cnt.v
-sx_csr_UTIL     := 40
+# sx_csr and sx_aln_rx took the hold target of sx_aln_tx before their first
+# run with the clock uncertainties, because three units missed hold at their
+# data input ports without it
+sx_csr_TOP            := sx_csr
+sx_csr_FILES          := sx_csr.v sx_csr_cnt.v
+sx_csr_UTIL           := 40
+sx_csr_HOLD_MARGIN    := 20
+sx_csr_BUFFER_PERCENT := 100
 
-sx_aln_rx_TOP   := sx_aln_rx
-sx_aln_rx_FILES := sx_aln_rx.v sx_ram_2p.v
-sx_aln_rx_UTIL  := 35
+sx_aln_rx_TOP            := sx_aln_rx
+sx_aln_rx_FILES          := sx_aln_rx.v sx_ram_2p.v
+sx_aln_rx_UTIL           := 35
+sx_aln_rx_HOLD_MARGIN    := 20
+sx_aln_rx_BUFFER_PERCENT := 100
 
 # Receive interleaver, as instantiated in sx_rxc. Hold repair at the data
 # pins of its 64 register files needs more buffers than the default limit.
@@ -43,13 +54,20 @@ sx_itr_map_TOP    := sx_itr_map
 sx_itr_map_FILES  := sx_itr_map.v
 sx_itr_map_UTIL   := 40
 
-sx_itr_adm_TOP    := sx_itr_adm
-sx_itr_adm_FILES  := sx_itr_adm.v
-sx_itr_adm_UTIL   := 40
+# The admission leaves take the hold target of sx_aln_tx before their first
+# run with the clock uncertainties, because there is no time for a second.
+# Their defaults are the values that sx_itr passes at DEC_ENGINES 4.
+sx_itr_adm_TOP            := sx_itr_adm
+sx_itr_adm_FILES          := sx_itr_adm.v
+sx_itr_adm_UTIL           := 40
+sx_itr_adm_HOLD_MARGIN    := 20
+sx_itr_adm_BUFFER_PERCENT := 100
 
-sx_itr_xq_TOP     := sx_itr_xq
-sx_itr_xq_FILES   := sx_itr_xq.v
-sx_itr_xq_UTIL    := 40
+sx_itr_xq_TOP            := sx_itr_xq
+sx_itr_xq_FILES          := sx_itr_xq.v
+sx_itr_xq_UTIL           := 40
+sx_itr_xq_HOLD_MARGIN    := 20
+sx_itr_xq_BUFFER_PERCENT := 100
 
 sx_itr_sched_TOP   := sx_itr_sched
 sx_itr_sched_FILES := sx_itr_sched.v
@@ -87,13 +105,39 @@ sx_syn_lane_UTIL  := 35
 sx_syn_lane_HOLD_MARGIN := 20
 sx_syn_lane_BUFFER_PERCENT := 100
 
+# The other three lane variants that sx_syn instantiates: decoder slope
+# lanes, and the horizontal and slope lanes of the encoder's remainders
+sx_syn_lane_slp_TOP            := sx_syn_lane
+sx_syn_lane_slp_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_slp_PARAMS         := MODE 0 CODE 1 DEPTH 32 ADDR_W 5
+sx_syn_lane_slp_UTIL           := 35
+sx_syn_lane_slp_HOLD_MARGIN    := 20
+sx_syn_lane_slp_BUFFER_PERCENT := 100
+
+sx_syn_lane_enc_TOP            := sx_syn_lane
+sx_syn_lane_enc_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_enc_PARAMS         := MODE 1 CODE 0 DEPTH 32 ADDR_W 5
+sx_syn_lane_enc_UTIL           := 35
+sx_syn_lane_enc_HOLD_MARGIN    := 20
+sx_syn_lane_enc_BUFFER_PERCENT := 100
+
+sx_syn_lane_enc_slp_TOP            := sx_syn_lane
+sx_syn_lane_enc_slp_FILES          := sx_syn_lane.v sx_ram_2p.v
+sx_syn_lane_enc_slp_PARAMS         := MODE 1 CODE 1 DEPTH 32 ADDR_W 5
+sx_syn_lane_enc_slp_UTIL           := 35
+sx_syn_lane_enc_slp_HOLD_MARGIN    := 20
+sx_syn_lane_enc_slp_BUFFER_PERCENT := 100
+
 sx_ilv_store_TOP   := sx_ilv_store
 sx_ilv_store_FILES := sx_ilv_store.v sx_ram_2p.v
 sx_ilv_store_UTIL  := 30
 
-sx_ilv_wr_TOP     := sx_ilv_wr
-sx_ilv_wr_FILES   := sx_ilv_wr.v
-sx_ilv_wr_UTIL    := 40
+# Input hold at the data ports fell below zero after extraction
+sx_ilv_wr_TOP            := sx_ilv_wr
+sx_ilv_wr_FILES          := sx_ilv_wr.v
+sx_ilv_wr_UTIL           := 40
+sx_ilv_wr_HOLD_MARGIN    := 20
+sx_ilv_wr_BUFFER_PERCENT := 100
 
 sx_ilv_rd_TOP     := sx_ilv_rd
 sx_ilv_rd_FILES   := sx_ilv_rd.v
@@ -140,10 +184,13 @@ sx_lif_dsk_UTIL   := 20
 sx_lif_dsk_HOLD_MARGIN := 20
 sx_lif_dsk_BUFFER_PERCENT := 100
 
-sx_lif_rxm_TOP    := sx_lif_rxm
-sx_lif_rxm_FILES  := sx_lif_rxm.v
-sx_lif_rxm_SDC    := sx_lif.sdc
-sx_lif_rxm_UTIL   := 40
+# Input hold at the data ports fell below zero after extraction
+sx_lif_rxm_TOP            := sx_lif_rxm
+sx_lif_rxm_FILES          := sx_lif_rxm.v
+sx_lif_rxm_SDC            := sx_lif.sdc
+sx_lif_rxm_UTIL           := 40
+sx_lif_rxm_HOLD_MARGIN    := 20
+sx_lif_rxm_BUFFER_PERCENT := 100
 
 sx_lif_tx_TOP     := sx_lif_tx
 sx_lif_tx_FILES   := sx_lif_tx.v sx_lif_afifo.v sx_lif_tx_frm.v sx_lif_tx_lane.v sx_lif_tx_req.v \
