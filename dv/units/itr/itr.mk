@@ -32,6 +32,14 @@ lint-itr:
 elab-itr:
 	python3 dv/units/itr/elab_itr.py
 
-# Queue refusals at BER 1e-3, 200 superframes, outside CI
+# Admission refusals and queue positions at BER 1e-3 for DEC_ENGINES 2 to 8,
+# beside the rule with fixed reserves. Outside CI, about 6 minutes on 3 cores,
+# 3.5 once the correction streams are cached in $(ITR_BUILD)/sizing. Write
+# slots per engine count are the analytic choice unless ITR_SIZING_PUSH lists
+# them.
+ITR_SIZING_SF   ?= 20000
+ITR_SIZING_PUSH ?=
+
 sizing-itr:
-	python3 dv/units/itr/itr_sizing.py --superframes 200 --xq 16,6 --fq 15,5
+	python3 dv/units/itr/itr_sizing.py --superframes $(ITR_SIZING_SF) --xq 16 --fq 15 --fixed --hist \
+	  --xq-push "$(ITR_SIZING_PUSH)" --cache $(ITR_BUILD)/sizing --jobs 3
