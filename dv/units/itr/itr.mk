@@ -33,10 +33,10 @@ elab-itr:
 	python3 dv/units/itr/elab_itr.py
 
 # Admission refusals and queue positions at BER 1e-3 for DEC_ENGINES 2 to 8,
-# beside the rule with fixed reserves. Outside CI, about 6 minutes on 3 cores,
-# 3.5 once the correction streams are cached in $(ITR_BUILD)/sizing. Write
-# slots per engine count are the analytic choice unless ITR_SIZING_PUSH lists
-# them.
+# beside the rule with fixed reserves. Outside CI, about 4.5 minutes on 3
+# cores, 3.5 once the correction streams are cached in $(ITR_BUILD)/sizing.
+# Write slots per engine count are the analytic choice unless ITR_SIZING_PUSH
+# lists them.
 ITR_SIZING_SF   ?= 20000
 ITR_SIZING_PUSH ?=
 

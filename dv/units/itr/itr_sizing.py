@@ -487,6 +487,8 @@ def main():
     parser.add_argument("--draws", type=int, default=0,
                         help="first half-iterations drawn row by row from the cached "
                              "superframes, per engine count")
+    parser.add_argument("--draw-seed", type=int, default=None,
+                        help="seed of the drawn rows, the stream seed when not given")
     args = parser.parse_args()
     engine_list = [int(v) for v in args.engines.split(",")]
     xq_depth = int(args.xq)
@@ -634,7 +636,8 @@ def main():
               f"{args.superframes} superframes, reserve of requests, offers at or above each "
               "value per superframe")
         for engines in engine_list:
-            result = resample(corrections, args.superframes, engines, args.draws, args.seed,
+            draw_seed = args.seed if args.draw_seed is None else args.draw_seed
+            result = resample(corrections, args.superframes, engines, args.draws, draw_seed,
                               args.jobs, xq_depth, push[engines], fq_depth)
             print(f"DEC_ENGINES {engines}: XQ_PUSH_MAX {push[engines]}, refused "
                   f"{result['refused']} in {result['refused_superframes']} draws, peak bank "
