@@ -9,7 +9,7 @@ ITR_RTL   := rtl/sx_itr.v rtl/sx_itr_sched.v rtl/sx_itr_map.v rtl/sx_itr_adm.v r
              rtl/sx_itr_scan.v
 ITR_BDC   := rtl/sx_bdc.v rtl/sx_bdc_loc.v rtl/sx_bdc_pos.v
 
-.PHONY: test-itr test-itr-all build-itr lint-itr elab-itr sizing-itr
+.PHONY: test-itr test-itr-all build-itr lint-itr elab-itr sizing-itr sizing-itr-tail
 
 # Pairs 4x4 and 6x8, about two minutes on 8 cores
 test-itr:
@@ -43,3 +43,11 @@ ITR_SIZING_PUSH ?=
 sizing-itr:
 	python3 dv/units/itr/itr_sizing.py --superframes $(ITR_SIZING_SF) --xq 16 --fq 15 --fixed --hist \
 	  --xq-push "$(ITR_SIZING_PUSH)" --cache $(ITR_BUILD)/sizing --jobs 3
+
+# Queue position tails at DEC_ENGINES 8 from first half-iterations drawn row
+# by row from the cached superframes, about 35 minutes on 3 cores
+ITR_SIZING_DRAWS ?= 8000000
+
+sizing-itr-tail:
+	python3 dv/units/itr/itr_sizing.py --superframes $(ITR_SIZING_SF) --engines 8 --xq 16 --fq 15 \
+	  --xq-push "$(ITR_SIZING_PUSH)" --draws $(ITR_SIZING_DRAWS) --cache $(ITR_BUILD)/sizing --jobs 3
