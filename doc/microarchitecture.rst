@@ -263,7 +263,8 @@ DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
 
 At DEC_ENGINES 7 and 8 the room checks were also run directly on
 8,000,000 first half-iterations drawn row by row from the decoded
-superframes (``itr_sizing.py --draws``). No room check refused at
+superframes, with two seeds of the draw (``make -f dv/units/itr/itr.mk
+sizing-itr-tail`` runs one, about 35 minutes). No room check refused at
 DEC_ENGINES 7 in 4,000,000 of them. DEC_ENGINES 8 refused 18 corrections
 (7 for bank FIFO room and 11 for flip queue room), 2.3e-6 per superframe,
 which is above 1e-6. Depths of 17 and 16 would
