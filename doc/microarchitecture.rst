@@ -261,15 +261,16 @@ DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
 8            9             9.8e-8               9.5e-6
 ===========  ============  ===================  ===================
 
-At DEC_ENGINES 7 and 8 the room checks were also run directly on
-8,000,000 first half-iterations drawn row by row from the decoded
-superframes, with two seeds of the draw (``make -f dv/units/itr/itr.mk
-sizing-itr-tail`` runs one, about 35 minutes). No room check refused at
-DEC_ENGINES 7 in 4,000,000 of them. DEC_ENGINES 8 refused 18 corrections
-(7 for bank FIFO room and 11 for flip queue room), 2.3e-6 per superframe,
-which is above 1e-6. Depths of 17 and 16 would
-bring it to about 5e-7, and the landing bound allows them, but a flip
-queue of 16 entries needs a level wider than the 4 bits of dat_fq_level.
+At DEC_ENGINES 7 and 8 the room checks were also run directly on first
+half-iterations drawn row by row from the decoded superframes, whose rows
+are independent (``make -f dv/units/itr/itr.mk sizing-itr-tail`` runs
+8,000,000 of them at DEC_ENGINES 8 in about 35 minutes). No room check
+refused at DEC_ENGINES 7 in 4,000,000 of them. DEC_ENGINES 8 refused 68
+corrections in 16,000,000, which is 4.3e-6 per superframe and above 1e-6.
+Depths of 17 for both queues would bring it to about 3e-7, and the landing
+bound allows them, but a flip queue of more than 15 entries needs a level
+wider than the 4 bits of dat_fq_level and wider slot and rank fields in
+sx_dat.
 
 Every entry of a cross-bank FIFO decodes its write slot from its own copy
 of the write pointer. A single pointer flop drove 377 inputs and left the

@@ -672,9 +672,9 @@ the receive FIFO overflow branch is not reached, so RXQ_OVF has no test.
 The parameter corners run 6 superframes each at BER 1e-3, outside CI.
 Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only, and
 target 4 at DEC_ENGINES 8 over 1,002 superframes outside CI. The
-expected refusals from the queue room checks at DEC_ENGINES 8 are about
-1e-5 per superframe at BER 1e-3, estimated from the sizing model and not
-measured (microarchitecture, section 7).
+queue room checks at DEC_ENGINES 8 refuse about 4.3e-6 corrections per
+superframe at BER 1e-3 in the sizing model, which no RTL run has been long
+enough to see (microarchitecture, section 7).
 ``test-code`` runs the galois BCH decoder on 10 patterns per set. Every
 other pattern is checked against directly built error patterns and a
 separate Python version of the decoding rule. The model's counters are
