@@ -218,7 +218,9 @@ Every decoded superframe runs the schedule of the code definition. A
 correction that would not complete before its half-iteration deadline, or
 that finds its queue full, is refused and counted in CNT_DROPPED. It then
 touches neither the data nor the syndromes. Which corrections are refused
-is not specified, except that none is at a random BER of 1e-3 or less.
+is not specified, except that at a random BER of 1e-3 or less the expected
+refusals are below 1e-6 a superframe for DEC_ENGINES 2 to 7 and below 1e-5
+for DEC_ENGINES 8.
 Half-iterations and a final scan that would not end before the read-out
 deadline of their superframe are skipped and counted in CNT_SKIPPED, as
 section 5.4 states. With RX_BYPASS captured at a superframe start, that

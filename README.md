@@ -77,7 +77,7 @@ Decoder and encoder (sx_top):
 | 1 | every word at exactly D and D_enc, output valid = input valid delayed | met: every sys_rx word at D = 4,800 and every line_tx word at D_enc = 3,328, equal to the model, clean and at BER 1e-3, with slips, FAS emulation and CTRL toggled every superframe | `tb-top-*`, `tb-top-target3` |
 | 2 | back-to-back superframes at line rate and at 100 % valid, no stall | met: 5 back-to-back superframes at 100 % valid, bit-exact | `tb-top-gaps-full`, `tb-rxc-gaps-full` |
 | 3 | 200 superframes at BER 1e-3, 4 iterations, no residual error | met: 202 superframes, 106,250 channel bit errors, 0 residual bits | `make test-long` |
-| 4 | no dropped correction at or below 1e-3 | met in every run: 0 refused at DEC_ENGINES 4 (202 superframes) and at DEC_ENGINES 8 (1,002 superframes, 525,350 corrections, each superframe read alone), and none of the ten corrections of a row burst refused at DEC_ENGINES 8 with the full schedule and with one half-iteration; the sizing model still gives 4.3e-6 refusals per superframe at DEC_ENGINES 8 (known issue 17) | `tb-top-target3`, `tb-top-target4-long`, `tb-top-rowburst8`, `tb-top-rowburst8-half` |
+| 4 | no dropped correction at or below 1e-3 | met in every RTL run, and not met at DEC_ENGINES 8 in the sizing model: 0 refused at DEC_ENGINES 4 (202 superframes) and at DEC_ENGINES 8 (1,002 superframes, 525,350 corrections, each superframe read alone), and none of the ten corrections of a row burst refused at DEC_ENGINES 8 with the full schedule and with one half-iteration; the sizing model still gives 4.3e-6 refusals per superframe at DEC_ENGINES 8 (known issue 17) | `tb-top-target3`, `tb-top-target4-long`, `tb-top-rowburst8`, `tb-top-rowburst8-half` |
 
 Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 
