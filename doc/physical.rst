@@ -197,6 +197,7 @@ sx_itr_sched         1,005  0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   8
 sx_aln_tx            1,521  0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1,630   0    5.2    1.3
 sx_itr_scan          1,966  0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
 sx_enc_mux           2,708  0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
+sx_ilv_wr            7,385  0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
 ===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -217,6 +218,7 @@ sx_itr_sched         +4.3 (BC)     +1,254.1       0
 sx_aln_tx            +23.6 (BC)    +1,361.2       369
 sx_itr_scan          +6.8 (BC)     +1,290.9       0
 sx_enc_mux           +6.5 (BC)     +1,058.7       0
+sx_ilv_wr            +18.9 (BC)    +1,210.0       316
 ===================  ============  =============  ============
 
 The tightest figure is the removal check of sx_itr_map at +2.5 ps, which
@@ -226,7 +228,8 @@ to its output register), so the second repaired hold to +20 ps with the
 buffer limit raised, as in sx_syn_lane (section 2), and passed with 369
 hold buffers. The first run of sx_ilv_wr with the uncertainties routed
 clean with −1.4 ps of hold slack at WC, again at a data input port
-(ilv_in_data to its input register), and failed the check.
+(ilv_in_data to its input register). The second, with the same hold
+target, passed with 316 hold buffers.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
@@ -262,7 +265,6 @@ sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
 sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
-sx_ilv_wr     7,071   0       706.6  47.1  621.7  13.7  1,065.6  22.6  6,957   0    15.9   2.7   yes
 sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
 
@@ -277,7 +279,6 @@ sx_aln_rx     +30.3         +991.2         18
 sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
 sx_itr_adm    +16.8         +1,345.0       67
 sx_itr_xq     +29.2         +1,121.7       0
-sx_ilv_wr     +27.0         +1,275.9       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
