@@ -64,16 +64,17 @@ Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
 Cores                     NUM_CORES = 3 by default, 2 in the runs
                           with clock uncertainty (section 4.1)
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
-Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, the four
-                          sx_syn_lane variants, sx_aln_tx and
-                          sx_lif_dsk, passed to repair_timing as
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv and in every
+                          unit with a hold repair target, passed to
+                          repair_timing as
                           -max_buffer_percent by ``syn/pnr/buffers.tcl``
                           (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL), flow
                           default 20 elsewhere
 Hold repair target        HOLD_MARGIN = 20 ps in the four sx_syn_lane
-                          variants, sx_aln_tx and sx_lif_dsk, passed to
-                          the flow as HOLD_SLACK_MARGIN, flow
-                          default 0 elsewhere
+                          variants, sx_aln_tx, sx_aln_rx, sx_csr,
+                          sx_ilv_wr, sx_itr_adm, sx_itr_xq, sx_lif_dsk
+                          and sx_lif_rxm, passed to the flow as
+                          HOLD_SLACK_MARGIN, flow default 0 elsewhere
 ========================  ===================================================
 
 Hold repair at the data pins of the fakeregfile_32x46 macros needs
@@ -89,12 +90,16 @@ Hold repair works on the parasitics estimated from placement and global
 routing, and the slack after extraction of the detailed routes can fall
 a few picoseconds below what the repair reached. sx_lif_dsk ended at
 −11.4 ps and sx_syn_lane at −1.5 ps of hold slack at BC this way, both at
-the data pins of their register files, and sx_aln_tx at −0.9 ps at WC,
-at a data input port. These units therefore repair hold to +20 ps, which
-leaves room for that drift without lowering any check. The target is
-positive, so it only adds hold buffers. They then also need the buffer
-limit raised, because the 20 % default stopped the repair of sx_lif_dsk
-at the clock tree stage (RSZ-0060 after 858 buffers).
+the data pins of their register files. With the clock uncertainties of
+section 3, sx_aln_tx, sx_ilv_wr and sx_lif_rxm ended between −0.3 and
+−1.4 ps at WC at a data input port. These units therefore repair hold to
++20 ps, which leaves room for that drift without lowering any check. The
+target is positive, so it only adds hold buffers. sx_aln_rx, sx_csr,
+sx_itr_adm and sx_itr_xq, which also have many data ports, took the same
+target before their first run with the uncertainties. Every unit with the
+target also needs the buffer limit raised, because the 20 % default
+stopped the repair of sx_lif_dsk at the clock tree stage (RSZ-0060 after
+858 buffers).
 
 The final report hook runs after extraction and writes
 ``6_corners.rpt``, which holds the worst setup and hold slack of each
@@ -780,6 +785,7 @@ Unit         Cells  Macros  Area   Util  WC       WC    BC       BC    Nets    D
 sx_lif_lane  3,617  0       493.9  42.5  468.7    9.5   1,098.9  8.4   3,343   0    15.7   2.2
 sx_lif_csr   3,359  0       419.2  44.6  783.2    1.8   1,135.6  4.2   3,168   0    9.8    3.7
 sx_lif_rxq   7,332  0       1,048  40.9  1,058.1  7.3   1,365.9  3.4   6,773   0    36.4   3.5
+sx_lif_rxm   8,669  0       1,427  44.6  1,041.5  27.8  1,280.1  17.1  8,216   0    18.5   3.7
 ===========  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -792,6 +798,7 @@ Unit         Removal (ps)  Recovery (ps)  Hold buffers
 sx_lif_lane  +25.9 (BC)    +1,208.5       0
 sx_lif_csr   +15.8 (BC)    +1,077.4       9
 sx_lif_rxq   +3.4 (BC)     +1,265.4       0
+sx_lif_rxm   +26.0 (BC)    +1,174.0       491
 ===========  ============  =============  ============
 
 The rows below are earlier runs on the RTL of this tree, made before the
@@ -803,7 +810,6 @@ Unit        Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC
                             (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
 ==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
 sx_lif_dsk  5,440   4       1,691  23.0  659.3  19.0  1,229.4  2.9   4,991   0    23.5   4.0
-sx_lif_rxm  8,191   0       1,394  43.6  1,098  10.2  1,324.7  17.6  7,738   0    24.0   3.8
 sx_lif_tx   28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
 ==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
 
@@ -814,7 +820,6 @@ below.
 Unit        Removal (ps)  Recovery (ps)  Hold buffers
 ==========  ============  =============  ============
 sx_lif_dsk  +23.7         +1,041.4       1,162
-sx_lif_rxm  +11.8         +1,178.4       14
 sx_lif_tx   +25.8         +1,021.4       9
 ==========  ============  =============  ============
 
@@ -823,9 +828,10 @@ routed clean with −11.4 ps of hold slack at BC, and the second run with
 the +20 ps target passed. sx_lif_tx, the largest unit, ran 85 minutes with
 two cores and peaked at 11.0 GB in detailed routing.
 
-The first run of sx_lif_rxm with the uncertainties routed clean with −0.3
-ps of hold slack at WC, at a data input port (dsk_data to its input
-register), and failed the check.
+sx_lif_rxm took two runs with the uncertainties. The first routed clean
+with −0.3 ps of hold slack at WC, at a data input port (dsk_data to its
+input register), and the second, with the hold target of section 2, passed
+with 491 hold buffers.
 
 7.5 Netlist checks
 ------------------
