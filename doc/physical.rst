@@ -203,6 +203,7 @@ sx_aln_tx            1,521  0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1
 sx_itr_scan          1,966  0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
 sx_enc_mux           2,708  0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
 sx_ilv_wr            7,385  0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
+sx_csr               4,461  0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
 ===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -224,6 +225,7 @@ sx_aln_tx            +23.6 (BC)    +1,361.2       369
 sx_itr_scan          +6.8 (BC)     +1,290.9       0
 sx_enc_mux           +6.5 (BC)     +1,058.7       0
 sx_ilv_wr            +18.9 (BC)    +1,210.0       316
+sx_csr               +29.5 (BC)    +938.0         58
 ===================  ============  =============  ============
 
 The tightest figure is the removal check of sx_itr_map at +2.5 ps, which
@@ -264,7 +266,6 @@ The last column says whether rst_n was timed as data.
 Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
                               (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-sx_csr        4,402   0       539.0  44.7  544.0  13.1  1,023.0  19.3  4,222   0    22.5   3.5   yes
 sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
 sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0    15.5   3.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
@@ -279,7 +280,6 @@ their hold buffers are listed below.
 ============  ============  =============  ============
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
-sx_csr        +15.5         +1,046.7       0
 sx_aln_rx     +30.3         +991.2         18
 sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
 sx_itr_adm    +16.8         +1,345.0       67
