@@ -204,6 +204,7 @@ sx_itr_scan          1,966  0       172.0  29.5  995.2    14.1  1,243.9  6.8   2
 sx_enc_mux           2,708  0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
 sx_ilv_wr            7,385  0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
 sx_csr               4,461  0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
+sx_dat_bank          4,309  1       1,885  31.5  747.4    14.0  1,082.9  0.5   4,296   0    10.4   3.0
 ===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -226,17 +227,19 @@ sx_itr_scan          +6.8 (BC)     +1,290.9       0
 sx_enc_mux           +6.5 (BC)     +1,058.7       0
 sx_ilv_wr            +18.9 (BC)    +1,210.0       316
 sx_csr               +29.5 (BC)    +938.0         58
+sx_dat_bank          +6.7 (BC)     +1,286.0       0
 ===================  ============  =============  ============
 
-The tightest figure is the removal check of sx_itr_map at +2.5 ps, which
-is also its worst WC hold slack. sx_aln_tx took two runs. The first routed
-clean with −0.9 ps of hold slack at WC, at a data input port (sys_tx_data
-to its output register), so the second repaired hold to +20 ps with the
-buffer limit raised, as in sx_syn_lane (section 2), and passed with 369
-hold buffers. The first run of sx_ilv_wr with the uncertainties routed
-clean with −1.4 ps of hold slack at WC, again at a data input port
-(ilv_in_data to its input register). The second, with the same hold
-target, passed with 316 hold buffers.
+The tightest figures are the BC hold slack of sx_dat_bank at +0.5 ps and
+the removal check of sx_itr_map at +2.5 ps, which is also its worst WC
+hold slack. sx_aln_tx took two runs. The first routed clean with −0.9 ps
+of hold slack at WC, at a data input port (sys_tx_data to its output
+register), so the second repaired hold to +20 ps with the buffer limit
+raised, as in sx_syn_lane (section 2), and passed with 369 hold buffers.
+The first run of sx_ilv_wr with the uncertainties routed clean with −1.4
+ps of hold slack at WC, again at a data input port (ilv_in_data to its
+input register). The second, with the same hold target, passed with 316
+hold buffers.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
@@ -267,7 +270,6 @@ Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    D
                               (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
 sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
-sx_dat_bank   4,307   1       1,884  31.5  792.0  40.4  1,128.0  18.1  4,295   0    15.5   3.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
 sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
@@ -281,19 +283,18 @@ their hold buffers are listed below.
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
 sx_aln_rx     +30.3         +991.2         18
-sx_dat_bank   +30.5 (BC)    +1,323.0       not recorded
 sx_itr_adm    +16.8         +1,345.0       67
 sx_itr_xq     +29.2         +1,121.7       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
-sx_dat_bank was laid out in an earlier run on the same RTL. The rows of
-sx_itr_adm, sx_itr_xq and sx_dat_fq were measured on the RTL before the
-admission change, whose new rule changed all three leaves. sx_dat_fq also
-ran with the earlier false path from rst_n, so its slacks leave out the
-reset checks. Its layout needs about 10 GB for 100 minutes. sx_itr_xq
-passed at the fifth attempt. The four earlier runs were stopped in global
-and detailed routing when the shared machine ran short of memory.
+The rows of sx_itr_adm, sx_itr_xq and sx_dat_fq were measured on the RTL
+before the admission change, whose new rule changed all three leaves.
+sx_dat_fq also ran with the earlier false path from rst_n, so its slacks
+leave out the reset checks. Its layout needs about 10 GB for 100 minutes.
+sx_itr_xq passed at the fifth attempt. The four earlier runs were stopped
+in global and detailed routing when the shared machine ran short of
+memory.
 
 Each leaf was laid out with the parameter values that its parent
 instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
