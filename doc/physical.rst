@@ -187,25 +187,26 @@ change of sx_itr and sx_dat reached this tree. That change touched no
 file of theirs except the shared parameter include, and none of them reads
 the values it changed, so their rows hold for the RTL of this tree.
 
-===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
-Unit or leaf         Cells  Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
-                                    (µm²)  (%)   setup    hold  setup    hold  routed       (min)  (GB)
-===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
-sx_syn_lane          2,052  2       452.5  38.9  994.6    31.2  1,170.7  17.7  1,953   0    4.7    1.7
-sx_syn_lane_slp      2,792  2       542.5  37.9  916.6    32.1  1,157.9  18.0  2,658   0    9.6    3.1
-sx_syn_lane_enc      2,555  2       497.6  38.9  875.2    24.7  1,160.9  16.0  2,440   0    8.5    1.8
-sx_syn_lane_enc_slp  2,270  2       470.4  39.0  878.6    30.6  1,151.1  14.8  2,169   0    6.7    1.7
-sx_itr_map           1,036  0       132.7  45.6  966.6    2.5   1,246.3  5.4   950     0    4.6    1.3
-sx_dat_ptr           245    0       25.4   49.2  759.0    17.6  932.5    12.0  196     0    2.7    1.1
-sx_dat_dly           1,871  3       1,008  31.5  1,188.4  1.0   1,353.5  1.3   1,516   0    6.7    1.9
-sx_itr_sched         1,005  0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.5    1.3
-sx_aln_tx            1,521  0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1,630   0    5.2    1.3
-sx_itr_scan          1,966  0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
-sx_enc_mux           2,708  0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
-sx_ilv_wr            7,385  0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
-sx_csr               4,461  0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
-sx_dat_bank          4,309  1       1,885  31.5  747.4    14.0  1,082.9  0.5   4,296   0    10.4   3.0
-===================  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+Unit or leaf         Cells   Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
+                                     (µm²)  (%)   setup    hold  setup    hold  routed       (min)  (GB)
+===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
+sx_syn_lane          2,052   2       452.5  38.9  994.6    31.2  1,170.7  17.7  1,953   0    4.7    1.7
+sx_syn_lane_slp      2,792   2       542.5  37.9  916.6    32.1  1,157.9  18.0  2,658   0    9.6    3.1
+sx_syn_lane_enc      2,555   2       497.6  38.9  875.2    24.7  1,160.9  16.0  2,440   0    8.5    1.8
+sx_syn_lane_enc_slp  2,270   2       470.4  39.0  878.6    30.6  1,151.1  14.8  2,169   0    6.7    1.7
+sx_itr_map           1,036   0       132.7  45.6  966.6    2.5   1,246.3  5.4   950     0    4.6    1.3
+sx_dat_ptr           245     0       25.4   49.2  759.0    17.6  932.5    12.0  196     0    2.7    1.1
+sx_dat_dly           1,871   3       1,008  31.5  1,188.4  1.0   1,353.5  1.3   1,516   0    6.7    1.9
+sx_itr_sched         1,005   0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.5    1.3
+sx_aln_tx            1,521   0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1,630   0    5.2    1.3
+sx_itr_scan          1,966   0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
+sx_enc_mux           2,708   0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
+sx_ilv_wr            7,385   0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
+sx_csr               4,461   0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
+sx_dat_bank          4,309   1       1,885  31.5  747.4    14.0  1,082.9  0.5   4,296   0    10.4   3.0
+sx_itr_adm           16,946  0       2,180  48.4  555.3    29.4  1,036.5  17.2  17,172  0    35.7   5.2
+===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
 marked, and the hold buffers that the clock tree and global routing stages
@@ -228,6 +229,7 @@ sx_enc_mux           +6.5 (BC)     +1,058.7       0
 sx_ilv_wr            +18.9 (BC)    +1,210.0       316
 sx_csr               +29.5 (BC)    +938.0         58
 sx_dat_bank          +6.7 (BC)     +1,286.0       0
+sx_itr_adm           +23.6 (BC)    +1,266.2       2,689
 ===================  ============  =============  ============
 
 The tightest figures are the BC hold slack of sx_dat_bank at +0.5 ps and
@@ -239,7 +241,9 @@ raised, as in sx_syn_lane (section 2), and passed with 369 hold buffers.
 The first run of sx_ilv_wr with the uncertainties routed clean with −1.4
 ps of hold slack at WC, again at a data input port (ilv_in_data to its
 input register). The second, with the same hold target, passed with 316
-hold buffers.
+hold buffers. sx_itr_adm was laid out on the RTL with the admission
+change, with the hold target set before its first run, and passed at the
+first attempt. Its hold repair placed 2,689 buffers.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
@@ -271,7 +275,6 @@ Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    D
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
 sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
-sx_itr_adm    9,996   0       1,430  46.0  780.1  8.2   1,178.0  10.1  10,357  0    67.7   3.7   yes
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
 sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
@@ -283,13 +286,10 @@ their hold buffers are listed below.
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
 sx_aln_rx     +30.3         +991.2         18
-sx_itr_adm    +16.8         +1,345.0       67
 sx_itr_xq     +29.2         +1,121.7       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
-The rows of sx_itr_adm, sx_itr_xq and sx_dat_fq were measured on the RTL
-before the admission change, whose new rule changed all three leaves.
 sx_dat_fq also ran with the earlier false path from rst_n, so its slacks
 leave out the reset checks. Its layout needs about 10 GB for 100 minutes.
 sx_itr_xq passed at the fifth attempt. The four earlier runs were stopped
@@ -433,9 +433,9 @@ is still repaired, so that both linked runs have every netlist.
 6.1 Results
 -----------
 
-The figures of sections 6.1 and 6.3 were measured before the clock
-uncertainties of section 3 were set, so they hold no margin for jitter or
-clock tree variation.
+The figures of sections 6.1 and 6.3 were measured by ``make synth`` on the
+RTL of this tree with the clock uncertainties of section 3, so every setup
+check holds 50 ps of margin.
 
 The worst setup slack at the endpoints of each unit instance is listed
 below for both runs, with the start point of that path. Cells are those of
@@ -446,25 +446,24 @@ Instance       Cells,     As       Start point as mapped     Cells,     Repaired
                as mapped  mapped                             repaired   (ps)
                           (ps)
 =============  =========  =======  ========================  =========  ========  ====================
-u_rxc.u_syn    48,143     +207     itr_set of u_rxc.u_itr    49,068     +1,121    inside u_rxc.u_syn
-u_aln_rx       10,671     +303     inside u_aln_rx           10,922     +638      inside u_aln_rx
-u_rxc.u_dat    429,751    +430     inside u_rxc.u_dat        447,584    +639      inside u_rxc.u_dat
-u_rxc.u_itr    363,099    +440     valid flop of u_aln_rx    376,479    +913      inside u_rxc.u_itr
-u_rxc.u_ilv    32,719     +449     valid flop of u_aln_rx    34,054     +1,042    inside u_rxc.u_ilv
-u_csr          3,468      +609     inside u_csr              3,532      +609      inside u_csr
-u_enc          88,372     +748     inside u_enc              91,791     +576      inside u_enc
-u_aln_tx       453        +1,219   input sys_tx_valid        454        +1,219    input sys_tx_valid
+u_rxc.u_syn    48,143     +157     itr_set of u_rxc.u_itr    49,068     +1,071    inside u_rxc.u_syn
+u_aln_rx       10,671     +253     inside u_aln_rx           10,922     +588      inside u_aln_rx
+u_rxc.u_itr    376,801    +289     valid flop of u_aln_rx    390,397    +770      inside u_rxc.u_itr
+u_rxc.u_ilv    32,719     +402     valid flop of u_aln_rx    34,054     +992      inside u_rxc.u_ilv
+u_rxc.u_dat    431,265    +409     inside u_rxc.u_dat        449,003    +636      inside u_rxc.u_dat
+u_csr          3,468      +559     inside u_csr              3,532      +559      inside u_csr
+u_enc          88,372     +698     inside u_enc              91,791     +526      inside u_enc
+u_aln_tx       453        +1,169   input sys_tx_valid        454        +1,169    input sys_tx_valid
 top glue       15                                            15
-total          976,691    +207                               1,013,899  +576
+total          991,907    +157                               1,029,236  +526
 =============  =========  =======  ========================  =========  ========  ====================
 
 No data pin has negative setup slack in either run. As mapped, the worst
 path starts at a flop of u_rxc.u_itr whose output itr_set is driven by an
 INVx1 into 256 unbuffered input pins of u_rxc.u_syn (its syn_set). That
 inverter takes 1,043 ps. The valid output flop of u_aln_rx (aln_rx_valid)
-reaches u_rxc.u_itr at +440 ps and u_rxc.u_ilv at +449 ps. The other worst
-paths lie inside one unit. The worst path of u_rxc.u_dat starts at a flop
-that drives 90 loads.
+reaches u_rxc.u_itr at +289 ps and u_rxc.u_ilv at +402 ps. The other worst
+paths lie inside one unit.
 
 After repair_design every worst path lies inside its unit, except the chip
 input of u_aln_tx, and equals the unit's own repaired figure of section
@@ -473,10 +472,6 @@ the read enables of the sx_enc_par register files. It is 172 ps slower
 than as mapped, because repair_design splits that net into BUFx2 fanout
 buffers to meet its fanout limit of 16, and at zero wire capacitance
 these buffers add more delay than they save.
-
-Both runs were made under ``/usr/bin/time -v`` on the shared machine, and
-each used one core. The run as mapped took 1 min 7 s (66 s CPU) at a peak
-of 4.0 GB, the repaired run 1 min 8 s (67 s CPU) at 4.1 GB.
 
 6.2 Scope of the figures
 ------------------------
@@ -519,26 +514,30 @@ buffers the reset (section 3).
 -----------------------
 
 The unit netlists were synthesized by ``syn/synth.sh`` and repaired by
-``syn/repair.sh`` as ``make synth`` runs them, each under
-``/usr/bin/time -v``. Their results are listed below. The slacks are those
-of each unit timed alone with ideal ports. The machine was shared with
-layout runs and up to three units ran at a time, so the wall-clock times
-vary from run to run, and the CPU times are given in parentheses. The peak
-column gives synthesis and repair in that order.
+``syn/repair.sh`` as ``make synth`` runs them, two units at a time
+(SYNTH_JOBS=2). Their results are listed below. The slacks are those of
+each unit timed alone with ideal ports. sx_bdc is also synthesized alone
+and is not linked, because sx_itr holds its engines.
 
-==========  ==================  =========  ========  ===================  ===================  ========
-Unit        Cells, as mapped    As mapped  Repaired  Synthesis            Repair               Peak
-            and repaired        (ps)       (ps)                                                (GB)
-==========  ==================  =========  ========  ===================  ===================  ========
-sx_csr      3,468 / 3,532       +609       +609      9 s (6 s)            6 s (4 s)            0.1, 0.2
-sx_aln_tx   453 / 454           +1,407     +1,407    6 s (4 s)            4 s (2 s)            0.1, 0.2
-sx_aln_rx   10,671 / 10,922     +303       +639      14 s (10 s)          11 s (6 s)           0.2, 0.2
-sx_ilv      32,719 / 34,054     +918       +1,042    38 s (35 s)          23 s (23 s)          0.3, 0.4
-sx_syn      48,143 / 49,068     +1,094     +1,121    35 s (37 s)          26 s (26 s)          0.3, 0.4
-sx_enc      88,372 / 91,791     +748       +576      10 min 0 s (143 s)   4 min 47 s (79 s)    0.6, 0.7
-sx_itr      363,099 / 376,479   +669       +913      34 min 3 s (864 s)   4 min 16 s (242 s)   2.0, 2.0
-sx_dat      429,751 / 447,584   +430       +639      33 min 1 s (698 s)   11 min 18 s (455 s)  2.4, 2.5
-==========  ==================  =========  ========  ===================  ===================  ========
+==========  ==================  =========  ========
+Unit        Cells, as mapped    As mapped  Repaired
+            and repaired        (ps)       (ps)
+==========  ==================  =========  ========
+sx_csr      3,468 / 3,532       +559       +559
+sx_aln_tx   453 / 454           +1,357     +1,357
+sx_aln_rx   10,671 / 10,922     +253       +589
+sx_ilv      32,719 / 34,054     +868       +992
+sx_syn      48,143 / 49,068     +1,044     +1,071
+sx_enc      88,372 / 91,791     +698       +526
+sx_itr      376,801 / 390,397   +596       +770
+sx_dat      431,265 / 449,003   +409       +636
+sx_bdc      50,713 / 52,482     +867       +892
+==========  ==================  =========  ========
+
+The whole of ``make synth`` (the unit runs and both linked runs) took
+36 min 18 s (3,388 s CPU) on the shared machine, beside two layouts, and
+no process exceeded 4.2 GB. The times of single units were not recorded
+in this run.
 
 The flat synthesis of sx_top (``syn/synth.sh sx_top``) was not tried again
 on this tree. Two earlier attempts under an address-space cap of 9 GiB
