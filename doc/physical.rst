@@ -786,6 +786,7 @@ sx_lif_lane  3,617  0       493.9  42.5  468.7    9.5   1,098.9  8.4   3,343   0
 sx_lif_csr   3,359  0       419.2  44.6  783.2    1.8   1,135.6  4.2   3,168   0    9.8    3.7
 sx_lif_rxq   7,332  0       1,048  40.9  1,058.1  7.3   1,365.9  3.4   6,773   0    36.4   3.5
 sx_lif_rxm   8,669  0       1,427  44.6  1,041.5  27.8  1,280.1  17.1  8,216   0    18.5   3.7
+sx_lif_dsk   6,422  4       1,762  24.0  621.6    20.9  1,181.6  5.1   5,975   0    11.0   4.0
 ===========  =====  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -799,34 +800,31 @@ sx_lif_lane  +25.9 (BC)    +1,208.5       0
 sx_lif_csr   +15.8 (BC)    +1,077.4       9
 sx_lif_rxq   +3.4 (BC)     +1,265.4       0
 sx_lif_rxm   +26.0 (BC)    +1,174.0       491
+sx_lif_dsk   +24.4 (BC)    +1,002.7       2,146
 ===========  ============  =============  ============
 
 The rows below are earlier runs on the RTL of this tree, made before the
 uncertainties of section 7.1 were set, with the reset ports timed as data.
 They passed, but they do not sign off the constraints of this tree.
 
-==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-Unit        Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
-                            (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
-==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
-sx_lif_dsk  5,440   4       1,691  23.0  659.3  19.0  1,229.4  2.9   4,991   0    23.5   4.0
-sx_lif_tx   28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
-==========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+=========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+Unit       Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
+                           (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)
+=========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
+sx_lif_tx  28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
+=========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
 
 Their worst removal and recovery slacks (WC) and hold buffers are listed
 below.
 
-==========  ============  =============  ============
-Unit        Removal (ps)  Recovery (ps)  Hold buffers
-==========  ============  =============  ============
-sx_lif_dsk  +23.7         +1,041.4       1,162
-sx_lif_tx   +25.8         +1,021.4       9
-==========  ============  =============  ============
+=========  ============  =============  ============
+Unit       Removal (ps)  Recovery (ps)  Hold buffers
+=========  ============  =============  ============
+sx_lif_tx  +25.8         +1,021.4       9
+=========  ============  =============  ============
 
-sx_lif_dsk took two runs. At 20 % utilization without the hold target it
-routed clean with −11.4 ps of hold slack at BC, and the second run with
-the +20 ps target passed. sx_lif_tx, the largest unit, ran 85 minutes with
-two cores and peaked at 11.0 GB in detailed routing.
+sx_lif_tx, the largest unit, ran 85 minutes with two cores and peaked at
+11.0 GB in detailed routing.
 
 sx_lif_rxm took two runs with the uncertainties. The first routed clean
 with −0.3 ps of hold slack at WC, at a data input port (dsk_data to its
