@@ -206,6 +206,7 @@ sx_ilv_wr            7,385   0       728.7  48.5  581.3    25.5  1,049.2  17.8  
 sx_csr               4,461   0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
 sx_dat_bank          4,309   1       1,885  31.5  747.4    14.0  1,082.9  0.5   4,296   0    10.4   3.0
 sx_itr_adm           16,946  0       2,180  48.4  555.3    29.4  1,036.5  17.2  17,172  0    35.7   5.2
+sx_aln_rx            14,221  4       2,685  37.0  228.2    35.1  1,035.9  18.9  13,603  0    32.0   5.4
 ===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -230,6 +231,7 @@ sx_ilv_wr            +18.9 (BC)    +1,210.0       316
 sx_csr               +29.5 (BC)    +938.0         58
 sx_dat_bank          +6.7 (BC)     +1,286.0       0
 sx_itr_adm           +23.6 (BC)    +1,266.2       2,689
+sx_aln_rx            +25.1 (BC)    +1,019.6       203
 ===================  ============  =============  ============
 
 The tightest figures are the BC hold slack of sx_dat_bank at +0.5 ps and
@@ -273,7 +275,6 @@ The last column says whether rst_n was timed as data.
 Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
                               (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-sx_aln_rx     14,031  4       2,670  36.8  311.0  30.6  1,094.7  10.3  13,415  0    33.8   5.5   yes
 sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
 sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
 sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
@@ -285,7 +286,6 @@ their hold buffers are listed below.
 ============  ============  =============  ============
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
-sx_aln_rx     +30.3         +991.2         18
 sx_itr_xq     +29.2         +1,121.7       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
