@@ -290,11 +290,12 @@ sx_itr_xq     +29.2         +1,121.7       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
-sx_dat_fq also ran with the earlier false path from rst_n, so its slacks
-leave out the reset checks. Its layout needs about 10 GB for 100 minutes.
-sx_itr_xq passed at the fifth attempt. The four earlier runs were stopped
-in global and detailed routing when the shared machine ran short of
-memory.
+The rows of sx_itr_xq and sx_dat_fq were measured on the RTL before the
+admission change, which changed both leaves. sx_dat_fq also ran with the
+earlier false path from rst_n, so its slacks leave out the reset checks.
+Its layout needs about 10 GB for 100 minutes alone, which did not fit in
+the time of the runs of section 4.1. sx_enc_solve, which needs 8.1 GB and
+runs alone, was not laid out again for the same reason.
 
 Each leaf was laid out with the parameter values that its parent
 instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
@@ -803,9 +804,9 @@ sx_lif_rxm   +26.0 (BC)    +1,174.0       491
 sx_lif_dsk   +24.4 (BC)    +1,002.7       2,146
 ===========  ============  =============  ============
 
-The rows below are earlier runs on the RTL of this tree, made before the
+The row below is an earlier run on the RTL of this tree, made before the
 uncertainties of section 7.1 were set, with the reset ports timed as data.
-They passed, but they do not sign off the constraints of this tree.
+It passed, but it does not sign off the constraints of this tree.
 
 =========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
 Unit       Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem
@@ -814,7 +815,7 @@ Unit       Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC 
 sx_lif_tx  28,190  0       4,528  42.2  800.3  6.7   1,252.9  14.8  26,587  0    85.2   11.0
 =========  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====
 
-Their worst removal and recovery slacks (WC) and hold buffers are listed
+Its worst removal and recovery slacks (WC) and hold buffers are listed
 below.
 
 =========  ============  =============  ============
@@ -824,7 +825,8 @@ sx_lif_tx  +25.8         +1,021.4       9
 =========  ============  =============  ============
 
 sx_lif_tx, the largest unit, ran 85 minutes with two cores and peaked at
-11.0 GB in detailed routing.
+11.0 GB in detailed routing. It runs alone, and there was no time to lay
+it out again with the uncertainties.
 
 sx_lif_rxm took two runs with the uncertainties. The first routed clean
 with −0.3 ps of hold slack at WC, at a data input port (dsk_data to its
