@@ -291,11 +291,16 @@ sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
 The rows of sx_itr_xq and sx_dat_fq were measured on the RTL before the
-admission change, which changed both leaves. sx_dat_fq also ran with the
-earlier false path from rst_n, so its slacks leave out the reset checks.
-Its layout needs about 10 GB for 100 minutes alone, which did not fit in
-the time of the runs of section 4.1. sx_enc_solve, which needs 8.1 GB and
-runs alone, was not laid out again for the same reason.
+admission change, which changed both leaves. A run of sx_itr_xq on the RTL
+of this tree with the uncertainties and the hold target of section 2 was
+stopped for time after 46 minutes in the third pass of detailed routing,
+with 1,575 violations left, at 4.9 GB. After global routing it had 13,789
+instances, a worst WC setup slack of +289.5 ps and a hold slack of +27.7
+ps on estimated parasitics. sx_dat_fq also ran with the earlier false path
+from rst_n, so its slacks leave out the reset checks. Its layout needs
+about 10 GB for 100 minutes alone, which did not fit in the time of the
+runs of section 4.1. sx_enc_solve, which needs 8.1 GB and runs alone, was
+not laid out again for the same reason.
 
 Each leaf was laid out with the parameter values that its parent
 instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
