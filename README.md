@@ -86,19 +86,25 @@ Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 | 1 | any lane order, bit offset, skew to 180 ns, lane clocks within ±100 ppm, recombined bit-exact | met: all 24 orders, skew 0 and 79 lane words on each lane, ±100 ppm with jitter, every aligned word equal to the model | `test-lif` (`lif-perm-*`, `lif-skew-*`) |
 | 2 | alignment within 12 frames from clean lanes and after a slip or lane reset, slip found at the next marker, no mixed superframe decoded | met: 8.03 to 9.17 frames from reset, 5.02 to 5.03 after 32 slips and 52 lane resets, each slip found 11.1 to 13.6 clk cycles after the lane's next marker, 43 emulated FAS beside good markers with no slip | `lif-slip-bits-*`, `lif-li2-slip-*`, `lif-fas-near-*`, `lif-rst-lane-phase-*`, `lif-li3` |
 | 3 | sx_top loop through the four-lane channel at BER 1e-3, 20 superframes | met: 10,460 channel bit errors, 0 residual bits | `lif-loop` |
-| 4 | 1,875 ps core and 2,289 ps lane clocks, laid out whole | synthesis met (+551.6 ps core, +1,602.9 ps or more on the lane clocks, as mapped); laid out as its six units, because its 65,516 cells exceed the 40,000 of a whole layout, and all six pass with every reset timed | `make synth-lif`, `make pnr PNR_UNITS=lif` |
+| 4 | 1,875 ps core and 2,289 ps lane clocks, laid out whole | synthesis met with the clock uncertainties (+501.6 ps core, +1,502.9 ps or more on the lane clocks, as mapped); laid out as its six units, because its 65,516 cells exceed the 40,000 of a whole layout, five of which pass with the clock uncertainties and every reset timed, and sx_lif_tx only in an earlier run without them (known issue 2) | `make synth-lif`, `make pnr PNR_UNITS=lif` |
 
 Sign-off summary:
 
+* Constraints: 50 ps setup and 20 ps hold uncertainty on clk, 100 ps and
+  20 ps on the lane clocks, whose edges the line interface specification
+  allows ±40 ps of jitter (physical design, section 3).
 * Synthesis: every unit of this tree meets 1,875 ps as mapped at the slow
-  corner, sx_itr +669 ps and sx_dat +430 ps (`make synth`).
+  corner with the uncertainty, sx_itr +596 ps and sx_dat +409 ps (`make
+  synth`, which fails on any negative slack).
 * Linked timing: no negative setup slack on data pins on the unit netlists
-  of this tree, +207 ps as mapped and +576 ps after repair_design (`make
+  of this tree, +157 ps as mapped and +526 ps after repair_design (`make
   synth`, which runs `syn/sta_top.sh` and `syn/sta_top.sh --repaired`).
-* Layout: 15 decoder units and leaves and the 6 line interface units pass
-  `make pnr` on this RTL with rst_n timed as data, and sx_dat_fq without
-  the reset checks (every net routed, no DRC violation, no negative setup
-  or hold slack at WC and BC).
+* Layout: with the clock uncertainties, 16 decoder units and leaves (the
+  four syndrome lane variants among them) and 5 of the 6 line interface
+  units pass `make pnr` on this RTL with rst_n timed as data (every net
+  routed, no DRC violation, no negative setup or hold slack at WC and BC).
+  sx_itr_xq, sx_dat_fq, sx_enc_solve and sx_lif_tx passed only in earlier
+  runs without them (known issue 2).
 * Proofs: 21 of 21 decoder proofs and 15 of 15 line interface proofs
   (`make formal`).
 * Coverage: decoder 99.78 % of lines (891 of 893), 100 % of branches and
@@ -111,8 +117,8 @@ Sign-off summary:
   (`make gate-xprop` on release 1.0, `gate-lif-xprop` on this tree); the
   sx_lif_top netlist of this tree passed its loop test against the model
   (`gate-lif-sim`), and sx_top's passed with every unit but sx_itr and
-  sx_dat as netlists on release 1.0 and with the sx_itr netlist of this
-  tree (`gate-sim`).
+  sx_dat as netlists on release 1.0 and with the sx_itr netlist of the
+  tree before the admission change (`gate-sim`).
 
 ## Build and test
 
@@ -191,12 +197,12 @@ numpy and galois.
 Each item is an open gap with its reason; the section named holds the detail.
 
 1. Layout missed after two attempts each: sx_ilv whole, sx_bdc_loc, sx_bdc_pos and sx_enc_par (+561 ps WC setup, −4.1 ps hold after global routing), and sx_enc_buf (placement at 30 % found no site for four hold buffers; at 20 % it routed globally without overflow at +46 ps WC setup after the clock tree and was stopped there for time); sx_ilv_store and sx_ilv_rd have one failed attempt each (physical design, section 5).
-2. sx_dat_fq passed layout on this RTL only with the earlier false path from rst_n, because its repeat needs about 10 GB for 100 minutes (physical design, section 4).
+2. sx_itr_xq, sx_dat_fq, sx_enc_solve and sx_lif_tx have no layout with the clock uncertainties, for time; sx_itr_xq and sx_dat_fq passed only on the RTL before the admission change, sx_dat_fq only with the earlier false path from rst_n, and the sx_itr_xq run of this tree was stopped in detailed routing with 1,575 violations left (physical design, section 4.2).
 3. The linked timing counts no wire load, ideal clocks and no buffers on the nets between units, and the flat synthesis of sx_top was stopped twice for memory and not tried on this tree (physical design, section 6).
 4. `make formal-long` fails: the full-width sx_itr_xq proof is undecided after two 1,200 s attempts and a line interface cover task was stopped (verification and sign-off, section 8.1).
 5. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
 6. The line interface proofs replace the marker search by a stand-in and assume descrambling on (verification and sign-off, section 8.1).
-7. `gate-sim` has not run with the sx_dat netlist or on the whole netlist of this tree, because the Verilator front end on the sx_dat netlist needs more than the 10 GB it was given (gate-level simulation datasheet, section 6).
+7. `gate-sim` has not run with the sx_dat netlist or on the whole netlist of this tree, because the Verilator front end on the sx_dat netlist needs more than the 10 GB it was given, and not with the sx_itr netlist of this tree for time (gate-level simulation datasheet, section 6).
 8. The syndrome-invariant checker reads the syndrome RAM by hierarchical name, so it depends on the RAM model (verification and sign-off, section 8.2).
 9. Coverage counts procedural line points only, on a subset of top-level tests, and the receive FIFO overflow branch is not reached (verification and sign-off, section 8.2).
 10. m14 is proved equivalent at DEC_ENGINES 4 only, the size eqy handles (mutant datasheet, section 6).
@@ -206,3 +212,5 @@ Each item is an open gap with its reason; the section named holds the detail.
 14. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 15. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
 16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
+17. Target 4 is not met at DEC_ENGINES 8 in the sizing model: the room checks refuse 68 corrections in 16,000,000 drawn first half-iterations (4.3e-6 per superframe at BER 1e-3), because the queue depths of 16 and 15 serve every DEC_ENGINES and a flip queue of 17 needs a wider level port (microarchitecture, section 7).
+18. The logic of sx_dat, sx_itr and sx_enc outside their leaves is in no layout and is timed only by the linked synthesis run, with no wire, no clock tree and setup only, and the encoder instance of sx_ilv_wr (TX 1) has not been laid out (physical design, section 5).
