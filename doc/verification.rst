@@ -237,9 +237,16 @@ For the second 8-core run the layouts and simulations of other trees were
 stopped (SIGSTOP) and resumed after it, so no other job used a core,
 though they kept 12 GB of memory. The 4-core and 2-core runs were made
 on the tree before the power-up module of section 8.3 joined the benches,
-a change of the testbench alone.
+a change of the testbench alone. The four runs of the table were made on
+the tree before the admission change of sx_itr and sx_dat. On this tree
+``.ci/run`` passed once, in 44 min 38 s on 8 cores shared with two
+layouts (9,412 s of user and 753 s of system CPU time). The change adds
+the m14 equivalence proof, which took 952 s of one core on a loaded
+machine against about 300 s before, the row-burst tests and a longer
+sx_itr_adm proof, so the 2-core time was not measured again and is
+expected near 70 minutes.
 
-.. list-table:: Whole runs of .ci/run on this tree
+.. list-table:: Whole runs of .ci/run on the tree before the admission change
    :header-rows: 1
    :widths: 34 18 16 16 16
 

@@ -107,8 +107,8 @@ Sign-off summary:
   runs without them (known issue 2).
 * Proofs: 21 of 21 decoder proofs and 15 of 15 line interface proofs
   (`make formal`).
-* Coverage: decoder 99.78 % of lines (891 of 893), 100 % of branches and
-  22 of 22 cover points;
+* Coverage: decoder 99.78 % of lines (900 of 902), 100 % of branches and
+  23 of 23 cover points;
   line interface 100 % of lines, 99.58 % of branches and 37 of 37 cover
   points (`make coverage`).
 * Mutants (deliberate test bugs): 30 live decoder rows, 29 killed and one
@@ -127,9 +127,11 @@ it. It runs `lint` (Verilator -Wall and slang), `elab` (Yosys structural
 checks), `test` (unit, receive-core, top-level and line interface tests),
 `formal` (SymbiYosys), `coverage` and `mutants`, for both tops, on one
 jobserver sized from the cores and memory present. From a clean clone
-with an empty HOME, `.ci/run` passed in 18 min 40 s on 8 idle cores and in
-54 min 9 s on 2 cores (`taskset -c 0,1`), about 7,200 s and 6,400 s of CPU
-time (verification and sign-off, section 2.3).
+with an empty HOME, `.ci/run` passed on this tree in 44 min 38 s on 8
+cores shared with two layouts (10,170 s of CPU time). The tree before the
+admission change took 18 min 40 s on 8 idle cores and 54 min 9 s on 2
+cores (`taskset -c 0,1`), and this tree adds about 16 minutes of one core
+for the m14 equivalence proof (verification and sign-off, section 2.3).
 
 Outside CI: `make test-long` (targets 3 and 4, BER curve), `make tb-params`
 (parameter corners), `make lif-seeds` (line interface tests at seeds 1 to
