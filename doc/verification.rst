@@ -242,9 +242,9 @@ the tree before the admission change of sx_itr and sx_dat. On this tree
 ``.ci/run`` passed once, in 44 min 38 s on 8 cores shared with two
 layouts (9,412 s of user and 753 s of system CPU time). The change adds
 the m14 equivalence proof, which took 952 s of one core on a loaded
-machine against about 300 s before, the row-burst tests and a longer
-sx_itr_adm proof, so the 2-core time was not measured again and is
-expected near 70 minutes.
+machine and no longer fits the earlier limit of 600 s, the row-burst tests
+and a longer sx_itr_adm proof. The 2-core time was not measured again. It
+is estimated at about 70 minutes, below the CI limit.
 
 .. list-table:: Whole runs of .ci/run on the tree before the admission change
    :header-rows: 1
