@@ -270,7 +270,7 @@ is estimated at about 70 minutes, below the CI limit.
      - 6,007
      - 255
      - 2.6 GB
-   * - 2 (``taskset -c 0,1``), layouts and helpers on the other 6
+   * - 2 (``taskset -c 0,1``), layouts and simulations on the other 6
      - 54 min 9 s
      - 6,194
      - 243
