@@ -84,7 +84,7 @@ CI_LINT  += lint-lif
 CI_ELAB  += elab-lif
 CI_TESTS += test-lif
 
-.PHONY: ci test test-long lint elab synth pnr params mutants coverage tables test-tables test-ilvsyn \
+.PHONY: ci test test-long lint elab synth synth-e8 pnr params mutants coverage tables test-tables test-ilvsyn \
         test-enc test-enc-late test-dat test-aln test-csr test-xprop formal formal-long \
         lint-sx_top elab-sx_top
 
@@ -217,6 +217,13 @@ params:
 
 synth:
 	bash syn/synth_all.sh
+
+# The admission, bank FIFO and flip queue leaves at the sizes of
+# DEC_ENGINES 8, as mapped, because make synth builds DEC_ENGINES 4 only
+synth-e8:
+	bash syn/synth.sh sx_itr_adm LANES=24 XQ_PUSH_MAX=12 XQ_DEPTH=27 FQ_DEPTH=26
+	bash syn/synth.sh sx_itr_xq LANES=24 DEPTH=27 PUSH_MAX=12
+	bash syn/synth.sh sx_dat_fq NF=24 DEPTH=26
 
 # Layout of the units through the platform flow, PNR_UNITS picks a subset
 pnr:

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module sx_dat #(
-    parameter NF   = 12,
-    parameter ROWS = 512
+    parameter NF       = 12,
+    parameter ROWS     = 512,
+    parameter FQ_DEPTH = 20
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -19,7 +20,7 @@ module sx_dat #(
     input  wire [NF*11-1:0] itr_flip_word,
     input  wire [ NF*8-1:0] itr_flip_bit,
     input  wire [   NF-1:0] itr_flip_code,
-    output wire [ 32*4-1:0] dat_fq_level,
+    output wire [ 32*5-1:0] dat_fq_level,
     output wire [     31:0] dat_done_valid,
     output wire [     31:0] dat_done_code,
     output wire [     31:0] dat_done_old,
@@ -58,8 +59,8 @@ module sx_dat #(
   localparam SF_PAIR_W = SF_WORD_W - OFFSET_W;
   localparam QUEUES = 2 << SF_PAIR_W;
   localparam QUEUE_W = SF_PAIR_W + 1;
-  localparam RANK_W = 4;
-  localparam LEVEL_W = 4;
+  localparam RANK_W = 5;
+  localparam LEVEL_W = SX_FQ_LEVEL_W;
   localparam ENTRY_W = PAIR_W + ROW_W + BIT_W + 1;
   localparam GROUP_QUEUES = 4;
   localparam QUEUE_GROUPS = QUEUES / GROUP_QUEUES;
@@ -383,6 +384,7 @@ module sx_dat #(
     for (gen_queue = 0; gen_queue < QUEUES; gen_queue = gen_queue + 1) begin : g_queue
       sx_dat_fq #(
           .NF     (NF),
+          .DEPTH  (FQ_DEPTH),
           .RANK_W (RANK_W),
           .PAIR_W (PAIR_W),
           .ROW_W  (ROW_W),

@@ -4,11 +4,12 @@
 
 module sx_dat_fq #(
     parameter NF      = 12,
-    parameter RANK_W  = 4,
+    parameter DEPTH   = 20,
+    parameter RANK_W  = 5,
     parameter PAIR_W  = 6,
     parameter ROW_W   = 6,
     parameter BIT_W   = 8,
-    parameter LEVEL_W = 4,
+    parameter LEVEL_W = 5,
     parameter ENTRY_W = PAIR_W + ROW_W + BIT_W + 1
 ) (
     input  wire                  clk,
@@ -31,9 +32,6 @@ module sx_dat_fq #(
     output wire                  fq_done_old
 );
 
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
-
   // Entry fields
   localparam CODE_LSB = 0;
   localparam BIT_LSB = 1;
@@ -41,11 +39,10 @@ module sx_dat_fq #(
   localparam PAIR_LSB = ROW_LSB + ROW_W;
 
   // Storage geometry
-  localparam DEPTH = SX_FQ_DEPTH;
-  localparam SLOT_W = 4;
+  localparam SLOT_W = (DEPTH > 16) ? 5 : 4;
   localparam COUNT_W = 5;
-  localparam [SLOT_W:0] SLOT_WRAP = DEPTH;
-  localparam [SLOT_W-1:0] SLOT_LAST = DEPTH - 1;
+  localparam [SLOT_W:0] SLOT_WRAP = DEPTH[SLOT_W:0];
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_WRAP[SLOT_W-1:0] - 1'b1;
 
   // ---------------------------------------------------------------------------
   // Push counts

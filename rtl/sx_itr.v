@@ -34,7 +34,7 @@ module sx_itr #(
     output wire [3*DEC_ENGINES*11-1:0] itr_flip_word,
     output wire [ 3*DEC_ENGINES*8-1:0] itr_flip_bit,
     output wire [   3*DEC_ENGINES-1:0] itr_flip_code,
-    input  wire [            32*4-1:0] dat_fq_level,
+    input  wire [            32*5-1:0] dat_fq_level,
     output wire [                 4:0] itr_drop_cnt,
     output wire                        itr_skip,
     output wire                        itr_scan_valid,
@@ -65,7 +65,9 @@ module sx_itr #(
   localparam ITR_BLOCK_ROWS  = ROWS / 2;
   localparam ITR_BLOCK_W     = $clog2(ITR_BLOCK_ROWS);
   localparam ITR_READ_STEPS  = 2 * ((ITR_BLOCK_ROWS + DEC_ENGINES - 1) / DEC_ENGINES);
-  localparam SX_HALF         = ITR_READ_CYCLES + SX_HALF_DRAIN;
+  localparam ITR_ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam ITR_HALF_DRAIN  = {24'd0, SX_HALF_DRAIN_TABLE[8*ITR_ENG_INDEX+:8]};
+  localparam SX_HALF         = ITR_READ_CYCLES + ITR_HALF_DRAIN;
   localparam ITR_SCHED       = 2 * ITERATIONS * SX_HALF + SX_SCAN_CYCLES;
   localparam ITR_D_MIN       = SX_SF_MAX_CYCLES + SX_SYN_TAIL + SX_SCHED_BUDGET +
       SX_READ_MARGIN + SX_ALN_RX_LAT;
@@ -80,10 +82,13 @@ module sx_itr #(
   localparam ITR_D_MAX       = SX_DAT_WORDS - 3 * ITR_PAIR_SKIP - SX_DAT_PAIR_WORDS;
   // verilog_format: on
 
-  // Bank FIFO write slots, from the table by engine count
+  // Queue sizes by engine count
   // verilog_format: off
-  localparam ITR_ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
-  localparam ITR_XQ_PUSH_MAX = SX_XQ_PUSH_TABLE[8*ITR_ENG_INDEX+:8];
+  localparam ITR_XQ_PUSH_MAX = {24'd0, SX_XQ_PUSH_TABLE[8*ITR_ENG_INDEX+:8]};
+  localparam ITR_XQ_DEPTH    = {24'd0, SX_XQ_DEPTH_TABLE[8*ITR_ENG_INDEX+:8]};
+  localparam ITR_FQ_DEPTH    = {24'd0, SX_FQ_DEPTH_TABLE[8*ITR_ENG_INDEX+:8]};
+  localparam ITR_XQ_LAND_MAX = SX_XQ_LAND_LAT + ITR_XQ_DEPTH - 1;
+  localparam ITR_FQ_LAND_MAX = SX_FQ_LAND_LAT + SX_FLIP_CYCLES * (ITR_FQ_DEPTH - 1);
   // verilog_format: on
 
   // Read step to the rank stage: request, read latency, engine input, engine,
@@ -97,8 +102,8 @@ module sx_itr #(
   // Admission has no time check, so both landing bounds must fit in it.
   // verilog_format: off
   localparam ITR_OFFER_LEFT = SX_HALF - (ITR_READ_STEPS - 1) - ITR_RANK_LAT;
-  localparam ITR_ADM_LATE   = (ITR_OFFER_LEFT < SX_XQ_LAND_MAX) ||
-      (ITR_OFFER_LEFT < SX_FQ_LAND_MAX);
+  localparam ITR_ADM_LATE   = (ITR_OFFER_LEFT < ITR_XQ_LAND_MAX) ||
+      (ITR_OFFER_LEFT < ITR_FQ_LAND_MAX);
   // verilog_format: on
 
   // ===========================================================================
@@ -109,8 +114,9 @@ module sx_itr #(
   localparam ITR_ILLEGAL = (ROWS < SX_SBLK_ROWS) || (ROWS > SX_ROWS) ||
       (ROWS != (1 << $clog2(ROWS))) || (DEC_ENGINES < 2) || (DEC_ENGINES > 8) || (ITERATIONS < 2) ||
       (ITERATIONS > 6) || (ITR_SCHED > SX_SCHED_BUDGET) || (SX_D < ITR_D_MIN) ||
-      (SX_D > ITR_D_MAX) || (ITR_PIPE + 8 + ITR_READ_STEPS - ITR_READ_CYCLES > SX_HALF_DRAIN) ||
-      ITR_ADM_LATE;
+      (SX_D > ITR_D_MAX) || (ITR_PIPE + 8 + ITR_READ_STEPS - ITR_READ_CYCLES > ITR_HALF_DRAIN) ||
+      ITR_ADM_LATE || (ITR_XQ_DEPTH >= (1 << SX_XQ_COUNT_W)) ||
+      (ITR_FQ_DEPTH >= (1 << SX_FQ_LEVEL_W));
   // verilog_format: on
 
   generate
@@ -437,7 +443,9 @@ module sx_itr #(
   sx_itr_adm #(
       .LANES      (NF),
       .PAY_W      (PAY_W),
-      .XQ_PUSH_MAX(ITR_XQ_PUSH_MAX)
+      .XQ_PUSH_MAX(ITR_XQ_PUSH_MAX),
+      .XQ_DEPTH   (ITR_XQ_DEPTH),
+      .FQ_DEPTH   (ITR_FQ_DEPTH)
   ) u_adm (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -560,7 +568,7 @@ module sx_itr #(
       sx_itr_xq #(
           .LANES   (NF),
           .WIDTH   (XQ_W),
-          .DEPTH   (SX_XQ_DEPTH),
+          .DEPTH   (ITR_XQ_DEPTH),
           .PUSH_MAX(ITR_XQ_PUSH_MAX)
       ) u_xq (
           .clk         (clk),

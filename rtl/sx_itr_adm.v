@@ -5,7 +5,9 @@
 module sx_itr_adm #(
     parameter LANES       = 12,
     parameter PAY_W       = 61,
-    parameter XQ_PUSH_MAX = 7
+    parameter XQ_PUSH_MAX = 10,
+    parameter XQ_DEPTH    = 18,
+    parameter FQ_DEPTH    = 20
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -14,7 +16,7 @@ module sx_itr_adm #(
     input  wire [    LANES*5-1:0] adm_in_queue,
     input  wire [LANES*PAY_W-1:0] adm_in_pay,
     input  wire [       16*5-1:0] xq_count,
-    input  wire [       32*4-1:0] dat_fq_level,
+    input  wire [       32*5-1:0] dat_fq_level,
     output wire [      LANES-1:0] adm_out_valid,
     output wire [    LANES*4-1:0] adm_out_bank,
     output wire [    LANES*5-1:0] adm_out_rank,
@@ -132,11 +134,11 @@ module sx_itr_adm #(
     for (i = 0; i < LANES; i = i + 1) begin
       xq_pos = {2'd0, xq_count[5*bank_rk[4*i+:4]+:5]} + {2'd0, bank_prev_rk[RANK_W*i+:RANK_W]} +
           {2'd0, bank_rank_rk[RANK_W*i+:RANK_W]};
-      fq_pos = {3'd0, dat_fq_level[4*queue_rk[5*i+:5]+:4]} + {2'd0, queue_prev_rk[RANK_W*i+:RANK_W]} +
+      fq_pos = {2'd0, dat_fq_level[5*queue_rk[5*i+:5]+:5]} + {2'd0, queue_prev_rk[RANK_W*i+:RANK_W]} +
           {2'd0, queue_rank_rk[RANK_W*i+:RANK_W]};
       xq_ok = (bank_rank_rk[RANK_W*i+:RANK_W] < XQ_PUSH_MAX[RANK_W-1:0]) &&
-          (xq_pos < SX_XQ_DEPTH[POS_W-1:0]);
-      fq_ok = fq_pos < SX_FQ_DEPTH[POS_W-1:0];
+          (xq_pos < XQ_DEPTH[POS_W-1:0]);
+      fq_ok = fq_pos < FQ_DEPTH[POS_W-1:0];
       admit_rk[i] = valid_rk[i] && xq_ok && fq_ok;
       refuse_rk[i] = valid_rk[i] && !(xq_ok && fq_ok);
     end

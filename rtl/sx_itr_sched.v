@@ -44,7 +44,9 @@ module sx_itr_sched #(
   localparam ITR_BLOCK_ROWS  = ROWS / 2;
   localparam ITR_BLOCK_W     = $clog2(ITR_BLOCK_ROWS);
   localparam ITR_READ_STEPS  = 2 * ((ITR_BLOCK_ROWS + DEC_ENGINES - 1) / DEC_ENGINES);
-  localparam SX_HALF         = ITR_READ_CYCLES + SX_HALF_DRAIN;
+  localparam ITR_ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam ITR_HALF_DRAIN  = {24'd0, SX_HALF_DRAIN_TABLE[8*ITR_ENG_INDEX+:8]};
+  localparam SX_HALF         = ITR_READ_CYCLES + ITR_HALF_DRAIN;
   localparam ITR_HALF_LAST   = SX_HALF - 1;
   localparam ITR_SCAN_LAST   = SX_SCAN_CYCLES - 1;
   localparam ITR_SCAN_READS  = ROWS / SX_BANKS;
@@ -283,7 +285,8 @@ module sx_itr_sched #(
   genvar fit_index;
   generate
     for (fit_index = 0; fit_index <= HALVES; fit_index = fit_index + 1) begin : g_fit
-      localparam [DL_W-1:0] HALF_THRESHOLD = fit_index * SX_HALF + PICK_LEAD;
+      localparam [31:0] HALF_START = fit_index * SX_HALF + PICK_LEAD;
+      localparam [DL_W-1:0] HALF_THRESHOLD = HALF_START[DL_W-1:0];
       localparam [DL_W-1:0] SCAN_THRESHOLD = HALF_THRESHOLD + SX_SCAN_CYCLES;
 
       assign pick_half_fits[fit_index] = pick_left >= HALF_THRESHOLD;

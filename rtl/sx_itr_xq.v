@@ -5,8 +5,8 @@
 module sx_itr_xq #(
     parameter LANES    = 12,
     parameter WIDTH    = 41,
-    parameter DEPTH    = 16,
-    parameter PUSH_MAX = 7
+    parameter DEPTH    = 18,
+    parameter PUSH_MAX = 10
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -23,6 +23,10 @@ module sx_itr_xq #(
   localparam COUNT_W = 5;
   localparam RANK_W  = 5;
   localparam SUM_W   = 6;
+  localparam [31:0] DEPTH_FULL = DEPTH;
+  localparam [31:0] PUSH_FULL  = PUSH_MAX;
+  localparam [SUM_W-1:0] DEPTH_SUM = DEPTH_FULL[SUM_W-1:0];
+  localparam [PTR_W-1:0] PUSH_PTR  = PUSH_FULL[PTR_W-1:0];
   // verilog_format: on
 
   // ===========================================================================
@@ -85,7 +89,7 @@ module sx_itr_xq #(
 
   assign pop = (count_q != {COUNT_W{1'b0}});
   assign wr_ptr_sum = {{(SUM_W - PTR_W) {1'b0}}, wr_ptr_q} + {1'b0, slot_used};
-  assign wr_ptr_next = (wr_ptr_sum >= DEPTH) ? wr_ptr_sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] :
+  assign wr_ptr_next = (wr_ptr_sum >= DEPTH_SUM) ? wr_ptr_sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] :
       wr_ptr_sum[PTR_W-1:0];
   assign rd_ptr_next = (rd_ptr_q == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
 
@@ -126,11 +130,13 @@ module sx_itr_xq #(
         end
       end
 
-      assign offset_sum = e + DEPTH - {{(SUM_W - PTR_W) {1'b0}}, wr_ptr_copy_q};
-      assign offset     = (offset_sum >= DEPTH) ? offset_sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] :
+      localparam [31:0] ENTRY_BASE = e + DEPTH;
+
+      assign offset_sum = ENTRY_BASE[SUM_W-1:0] - {{(SUM_W - PTR_W) {1'b0}}, wr_ptr_copy_q};
+      assign offset     = (offset_sum >= DEPTH_SUM) ? offset_sum[PTR_W-1:0] - DEPTH[PTR_W-1:0] :
           offset_sum[PTR_W-1:0];
       assign write      = ({{(SUM_W - PTR_W) {1'b0}}, offset} < {1'b0, slot_used}) &&
-          (offset < PUSH_MAX);
+          (offset < PUSH_PTR);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

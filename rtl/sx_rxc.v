@@ -33,7 +33,16 @@ module sx_rxc #(
     output wire [31:0]  dat_done_old
 );
 
-  localparam NF = 3 * DEC_ENGINES;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // verilog_format: off
+  localparam NF        = 3 * DEC_ENGINES;
+  localparam ENG_INDEX = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam FQ_DEPTH  = {24'd0, SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Interleaver to syndrome lanes
@@ -128,7 +137,7 @@ module sx_rxc #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire            dat_sf_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [127:0]    dat_fq_level;
+  wire [159:0]    dat_fq_level;
   wire [NF-1:0]   itr_flip_valid;
   wire [5:0]      itr_flip_base;
   wire [NF*11-1:0] itr_flip_word;
@@ -180,7 +189,8 @@ module sx_rxc #(
   // Data buffer
   // ---------------------------------------------------------------------------
   sx_dat #(
-      .NF(NF)
+      .NF      (NF),
+      .FQ_DEPTH(FQ_DEPTH)
   ) u_dat (
       .clk           (clk),
       .rst_n         (rst_n),

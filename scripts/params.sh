@@ -30,10 +30,18 @@ export root out files
 results=$(for it in 2 3 4 5 6; do for de in 2 3 4 5 6 7 8; do echo "$it $de"; done; done |
   xargs -P "$(nproc)" -n 2 bash -c 'elaborate "$0" "$1"' | sort -n)
 
+# Half-iteration drain by DEC_ENGINES, from the table of sx_params.vh
+drain_table=($(sed -n 's/^localparam \[63:0\] SX_HALF_DRAIN_TABLE *= *{\(.*\)};/\1/p' \
+  "$root/rtl/include/sx_params.vh" | sed "s/8'd//g" | tr ',' ' '))
+if [ "${#drain_table[@]}" -ne 8 ]; then
+  echo "params: SX_HALF_DRAIN_TABLE not found in sx_params.vh" >&2
+  exit 1
+fi
+
 fail=0
 printf 'ITERATIONS  DEC_ENGINES  budget  result\n'
 while read -r it de result; do
-  half=$(( (512 + de - 1) / de + 64 ))
+  half=$(( (512 + de - 1) / de + drain_table[8 - de] ))
   sched=$(( 2 * it * half + 48 ))
   expect=elaborates
   [ "$sched" -gt 1880 ] && expect=rejected

@@ -40,7 +40,6 @@ localparam SX_TX_LATE_SPAN   = SX_D_ENC - SX_ALN_TX_LAT - SX_ENC_TAIL - SX_ENC_S
 
 // Iteration schedule
 localparam SX_BDC_LAT        = 12;
-localparam SX_HALF_DRAIN     = 64;
 localparam SX_SCAN_CYCLES    = 48;
 localparam SX_READ_MARGIN    = 64;
 
@@ -50,19 +49,22 @@ localparam SX_RX_START_TAIL  = SX_SYN_TAIL;
 localparam SX_RX_START_LAT   = SX_ALN_RX_LAT + 2;
 localparam SX_RX_FLUSH       = SX_RX_DEADLINE - SX_ALN_RX_LAT;
 
-// Correction queues. The write slots of a bank FIFO are set by DEC_ENGINES,
-// 1 in the low byte to 8 in the high byte.
-localparam SX_XQ_DEPTH       = 16;
-localparam [63:0] SX_XQ_PUSH_TABLE = {8'd9, 8'd9, 8'd8, 8'd8, 8'd7, 8'd7, 8'd6, 8'd6};
-localparam SX_FQ_DEPTH       = 15;
+// Correction queues and half-iteration drain by DEC_ENGINES, 1 in the low
+// byte to 8 in the high byte. The drain grows at 6 to 8 engines so that a
+// flip admitted last to a full queue still lands in its half-iteration, with
+// at least one cycle to spare.
+localparam [63:0] SX_XQ_PUSH_TABLE    = {8'd12, 8'd12, 8'd11, 8'd11, 8'd10, 8'd9, 8'd6, 8'd6};
+localparam [63:0] SX_XQ_DEPTH_TABLE   = {8'd27, 8'd24, 8'd22, 8'd21, 8'd18, 8'd17, 8'd16, 8'd16};
+localparam [63:0] SX_FQ_DEPTH_TABLE   = {8'd26, 8'd23, 8'd21, 8'd20, 8'd20, 8'd17, 8'd16, 8'd16};
+localparam [63:0] SX_HALF_DRAIN_TABLE = {8'd76, 8'd70, 8'd66, 8'd64, 8'd64, 8'd64, 8'd64, 8'd64};
+localparam SX_XQ_COUNT_W     = 5;
+localparam SX_FQ_LEVEL_W     = 5;
 
 // Syndrome RAM and flip queues
 localparam SX_SYN_RD_LAT     = 2;
 localparam SX_FLIP_LAT       = 4;
 localparam SX_FLIP_CYCLES    = 2;
 
-// Latest landing after admission at the last place the room limits admit
+// Landing after admission at the first place of a queue
 localparam SX_XQ_LAND_LAT    = 6;
 localparam SX_FQ_LAND_LAT    = SX_FLIP_LAT + 2;
-localparam SX_XQ_LAND_MAX    = SX_XQ_LAND_LAT + SX_XQ_DEPTH - 1;
-localparam SX_FQ_LAND_MAX    = SX_FQ_LAND_LAT + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);
