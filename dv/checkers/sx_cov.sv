@@ -7,7 +7,7 @@
 // =============================================================================
 
 module sx_itr_xq_cov #(
-    parameter PUSH_MAX = 7
+    parameter PUSH_MAX = 10
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -27,7 +27,10 @@ endmodule
 // =============================================================================
 
 // Ports are sized for 24 lanes, the most DEC_ENGINES allows
-module sx_itr_adm_cov (
+module sx_itr_adm_cov #(
+    parameter XQ_DEPTH = 18,
+    parameter FQ_DEPTH = 20
+) (
     input logic         clk,
     input logic         rst_n,
     input logic [ 23:0] valid_rk,
@@ -38,13 +41,10 @@ module sx_itr_adm_cov (
     input logic [119:0] bank_prev_rk,
     input logic [119:0] queue_prev_rk,
     input logic [ 79:0] xq_count,
-    input logic [127:0] dat_fq_level,
+    input logic [159:0] dat_fq_level,
     input logic [ 23:0] refuse_rk,
     input logic [ 23:0] refuse_ad
 );
-
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
 
   // A queue counts as full for a lane when its lagged level, the requests of
   // the cycle before and the lane's rank reach the depth, which is the test
@@ -57,11 +57,11 @@ module sx_itr_adm_cov (
     fq_full_refused = 1'b0;
     for (int i = 0; i < 24; i++) begin
       if (valid_rk[i] && refuse_rk[i] && 32'(xq_count[5*bank_rk[4*i+:4]+:5]) +
-          32'(bank_prev_rk[5*i+:5]) + 32'(bank_rank_rk[5*i+:5]) >= SX_XQ_DEPTH) begin
+          32'(bank_prev_rk[5*i+:5]) + 32'(bank_rank_rk[5*i+:5]) >= XQ_DEPTH) begin
         xq_full_refused = 1'b1;
       end
-      if (valid_rk[i] && refuse_rk[i] && 32'(dat_fq_level[4*queue_rk[5*i+:5]+:4]) +
-          32'(queue_prev_rk[5*i+:5]) + 32'(queue_rank_rk[5*i+:5]) >= SX_FQ_DEPTH) begin
+      if (valid_rk[i] && refuse_rk[i] && 32'(dat_fq_level[5*queue_rk[5*i+:5]+:5]) +
+          32'(queue_prev_rk[5*i+:5]) + 32'(queue_rank_rk[5*i+:5]) >= FQ_DEPTH) begin
         fq_full_refused = 1'b1;
       end
     end
@@ -235,7 +235,10 @@ bind sx_itr_xq sx_itr_xq_cov #(
     .slot_used(5'(slot_used))
 );
 
-bind sx_itr_adm sx_itr_adm_cov u_sx_itr_adm_cov (
+bind sx_itr_adm sx_itr_adm_cov #(
+    .XQ_DEPTH(XQ_DEPTH),
+    .FQ_DEPTH(FQ_DEPTH)
+) u_sx_itr_adm_cov (
     .clk          (clk),
     .rst_n        (rst_n),
     .valid_rk     (24'(valid_rk)),
@@ -246,7 +249,7 @@ bind sx_itr_adm sx_itr_adm_cov u_sx_itr_adm_cov (
     .bank_prev_rk (120'(bank_prev_rk)),
     .queue_prev_rk(120'(queue_prev_rk)),
     .xq_count     (80'(xq_count)),
-    .dat_fq_level (128'(dat_fq_level)),
+    .dat_fq_level (160'(dat_fq_level)),
     .refuse_rk    (24'(refuse_rk)),
     .refuse_ad    (24'(refuse_ad))
 );

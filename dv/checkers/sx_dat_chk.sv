@@ -83,28 +83,28 @@ endmodule
 // Flip queue limits
 // =============================================================================
 
-module sx_dat_fq_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [4:0] fq_push_count,
-    input logic [3:0] fq_level_q,
-    input logic       fq_pop,
-    input logic [3:0] fq_stored_q
+module sx_dat_fq_chk #(
+    parameter DEPTH   = 20,
+    parameter LEVEL_W = 5
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [        4:0] fq_push_count,
+    input logic [LEVEL_W-1:0] fq_level_q,
+    input logic               fq_pop,
+    input logic [LEVEL_W-1:0] fq_stored_q
 );
 
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
+  int fq_level_next;
 
-  logic [5:0] fq_level_next;
-
-  assign fq_level_next = 6'(fq_level_q) + 6'(fq_push_count) - 6'(fq_pop);
+  assign fq_level_next = int'(fq_level_q) + int'(fq_push_count) - int'(fq_pop);
 
   // Pushes of a cycle fit the room left by the level and the pushes of the
   // cycle before, which is what admission checks
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 fq_push_count != 0 |->
-                   6'($past(fq_level_q)) + 6'($past(fq_push_count)) + 6'(fq_push_count) <=
-                   SX_FQ_DEPTH)
+                   int'($past(fq_level_q)) + int'($past(fq_push_count)) + int'(fq_push_count) <=
+                   DEPTH)
   else begin
     sx_dat_chk_pkg::failures++;
     $error("a_push_room: %0d pushes after level %0d and %0d pushes", fq_push_count,
@@ -112,7 +112,7 @@ module sx_dat_fq_chk (
   end
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_level_next <= SX_FQ_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) fq_level_next <= DEPTH)
   else begin
     sx_dat_chk_pkg::failures++;
     $error("a_no_overflow");
@@ -153,7 +153,7 @@ module sx_dat_chk #(
     input logic [      5:0] dat_wr_row_q1,
     input logic [   NF-1:0] itr_flip_valid,
     input logic [NF*11-1:0] itr_flip_word,
-    input logic [ 32*4-1:0] dat_fq_level,
+    input logic [ 32*5-1:0] dat_fq_level,
     input logic [     31:0] dat_done_valid,
     input logic             dat_sf_start,
     input logic [      5:0] dat_sf_base,
@@ -276,7 +276,7 @@ module sx_dat_chk #(
       for (int lane = 0; lane < NF; lane++) begin
         if (itr_flip_valid[lane]) begin
           queue = 2 * int'(itr_flip_word[lane*11+7+:4]) + int'(itr_flip_word[lane*11]);
-          level = int'(dat_fq_level[queue*4+:4]);
+          level = int'(dat_fq_level[queue*5+:5]);
           chk_due[queue].push_back(
               chk_cycle + SX_FLIP_LAT + SX_FLIP_CYCLES * (level + rank[queue]));
           rank[queue]++;
@@ -451,7 +451,10 @@ bind sx_dat sx_dat_chk #(
     .dat_fq_rd_row       (dat_fq_rd_row)
 );
 
-bind sx_dat_fq sx_dat_fq_chk u_sx_dat_fq_chk (
+bind sx_dat_fq sx_dat_fq_chk #(
+    .DEPTH  (DEPTH),
+    .LEVEL_W(LEVEL_W)
+) u_sx_dat_fq_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .fq_push_count(fq_push_count),

@@ -4,11 +4,11 @@
 
 module sx_dat_fq_order_chk #(
     parameter NF      = 12,
-    parameter RANK_W  = 3,
+    parameter RANK_W  = 5,
     parameter PAIR_W  = 6,
     parameter ROW_W   = 6,
     parameter BIT_W   = 8,
-    parameter LEVEL_W = 4,
+    parameter LEVEL_W = 5,
     parameter ENTRY_W = PAIR_W + ROW_W + BIT_W + 1
 ) (
     input logic                  clk,

@@ -5,7 +5,9 @@
 module sx_itr_adm_chk #(
     parameter LANES       = 12,
     parameter PAY_W       = 61,
-    parameter XQ_PUSH_MAX = 7
+    parameter XQ_PUSH_MAX = 10,
+    parameter XQ_DEPTH    = 18,
+    parameter FQ_DEPTH    = 20
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -14,16 +16,13 @@ module sx_itr_adm_chk #(
     input logic [    LANES*5-1:0] adm_in_queue,
     input logic [LANES*PAY_W-1:0] adm_in_pay,
     input logic [       16*5-1:0] xq_count,
-    input logic [       32*4-1:0] dat_fq_level,
+    input logic [       32*5-1:0] dat_fq_level,
     input logic [      LANES-1:0] adm_out_valid,
     input logic [    LANES*4-1:0] adm_out_bank,
     input logic [    LANES*5-1:0] adm_out_rank,
     input logic [LANES*PAY_W-1:0] adm_out_pay,
     input logic [            4:0] adm_drop_cnt
 );
-
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
 
   localparam int RANK_W = 5;
 
@@ -54,7 +53,7 @@ module sx_itr_adm_chk #(
   logic [    LANES*5-1:0] queue_seen_q;
   logic [LANES*PAY_W-1:0] pay_seen_q;
   logic [       16*5-1:0] count_seen_q;
-  logic [       32*4-1:0] level_seen_q;
+  logic [       32*5-1:0] level_seen_q;
   logic [      LANES-1:0] valid_prev_q;
   logic [    LANES*4-1:0] bank_prev_q;
   logic [    LANES*5-1:0] queue_prev_q;
@@ -143,7 +142,7 @@ module sx_itr_adm_chk #(
       end
 
       count[lane] = int'(count_seen_q[5*bank_seen_q[4*lane+:4]+:5]);
-      level[lane] = int'(level_seen_q[4*queue_seen_q[5*lane+:5]+:4]);
+      level[lane] = int'(level_seen_q[5*queue_seen_q[5*lane+:5]+:5]);
       if (valid_seen_q[lane] && !adm_out_valid[lane]) refused++;
     end
   end
@@ -159,11 +158,11 @@ module sx_itr_adm_chk #(
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      margin[lane][CHECK_XQ_ROOM] = SX_XQ_DEPTH - 1 - (count[lane] + bank_prev[lane] +
-                                                        bank_rank[lane]);
+      margin[lane][CHECK_XQ_ROOM] = XQ_DEPTH - 1 - (count[lane] + bank_prev[lane] +
+                                                     bank_rank[lane]);
       margin[lane][CHECK_XQ_PUSH] = XQ_PUSH_MAX - 1 - bank_rank[lane];
-      margin[lane][CHECK_FQ_ROOM] = SX_FQ_DEPTH - 1 - (level[lane] + queue_prev[lane] +
-                                                        queue_rank[lane]);
+      margin[lane][CHECK_FQ_ROOM] = FQ_DEPTH - 1 - (level[lane] + queue_prev[lane] +
+                                                     queue_rank[lane]);
       rule_admit[lane] = 1'b1;
       for (int check = 0; check < CHECKS; check++) begin
         if (margin[lane][check] < 0) rule_admit[lane] = 1'b0;
@@ -240,8 +239,8 @@ module sx_itr_adm_chk #(
 
     a_adm_room :
     assert property (adm_out_valid[lane] |->
-                     count[lane] + bank_prev[lane] + bank_rank[lane] < SX_XQ_DEPTH &&
-                     level[lane] + queue_prev[lane] + queue_rank[lane] < SX_FQ_DEPTH)
+                     count[lane] + bank_prev[lane] + bank_rank[lane] < XQ_DEPTH &&
+                     level[lane] + queue_prev[lane] + queue_rank[lane] < FQ_DEPTH)
     else
       $error(
           "a_adm_room: lane %0d without room, count %0d level %0d reserves %0d %0d",
@@ -257,8 +256,8 @@ module sx_itr_adm_chk #(
     assert property (adm_out_valid[lane] |->
                      bank_slots[lane] <= bank_prev[lane] &&
                      queue_pushes[lane] <= queue_prev[lane] &&
-                     count[lane] + bank_slots[lane] + bank_rank[lane] < SX_XQ_DEPTH &&
-                     level[lane] + queue_pushes[lane] + queue_admitted[lane] < SX_FQ_DEPTH)
+                     count[lane] + bank_slots[lane] + bank_rank[lane] < XQ_DEPTH &&
+                     level[lane] + queue_pushes[lane] + queue_admitted[lane] < FQ_DEPTH)
     else
       $error(
           "a_adm_place: lane %0d count %0d slots %0d level %0d pushes %0d",
@@ -300,7 +299,9 @@ endmodule
 bind sx_itr_adm sx_itr_adm_chk #(
     .LANES      (LANES),
     .PAY_W      (PAY_W),
-    .XQ_PUSH_MAX(XQ_PUSH_MAX)
+    .XQ_PUSH_MAX(XQ_PUSH_MAX),
+    .XQ_DEPTH   (XQ_DEPTH),
+    .FQ_DEPTH   (FQ_DEPTH)
 ) u_sx_itr_adm_chk (
     .clk          (clk),
     .rst_n        (rst_n),

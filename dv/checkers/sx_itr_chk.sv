@@ -7,8 +7,8 @@
 // =============================================================================
 
 module sx_itr_xq_chk #(
-    parameter DEPTH    = 16,
-    parameter PUSH_MAX = 7
+    parameter DEPTH    = 18,
+    parameter PUSH_MAX = 10
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -32,7 +32,8 @@ module sx_itr_xq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) slot_used != 0 |-> slot_valid[slot_used-1]);
 
   a_xq_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q + slot_used - pop <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(count_q) + int'(slot_used) - int'(pop) <= DEPTH)
   else $error("xq: overflow, count %0d slots %0d", count_q, slot_used);
 
   a_xq_no_underflow :
@@ -99,9 +100,11 @@ endmodule
 // =============================================================================
 
 module sx_itr_chk #(
-    parameter NF         = 12,
-    parameter HALF       = 192,
-    parameter OFFER_LEFT = 46
+    parameter NF          = 12,
+    parameter HALF        = 192,
+    parameter OFFER_LEFT  = 46,
+    parameter XQ_LAND_MAX = 23,
+    parameter FQ_LAND_MAX = 44
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -121,11 +124,8 @@ module sx_itr_chk #(
     input logic [     8:0] sched_step
 );
 
-  `include "sx_geom.vh"
-  `include "sx_params.vh"
-
   // Least time left for the last place that the room limits admit to land
-  localparam int SLACK_FREE = SX_FQ_LAND_MAX > SX_XQ_LAND_MAX ? SX_FQ_LAND_MAX : SX_XQ_LAND_MAX;
+  localparam int SLACK_FREE = FQ_LAND_MAX > XQ_LAND_MAX ? FQ_LAND_MAX : XQ_LAND_MAX;
 
   localparam [1:0] ST_HALF = 2'd2;
 
@@ -150,13 +150,13 @@ module sx_itr_chk #(
     a_admitted_pushed :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
-    ) |-> xq_count[5*b+:5] + ($past(
+    ) |-> int'(xq_count[5*b+:5]) + int'($past(
         xq_count[5*b+:5]
-    ) != 0) >= $past(
+    ) != 0) >= int'($past(
         xq_count[5*b+:5]
-    ) + $past(
+    )) + int'($past(
         admitted_bank[5*b+:5]
-    ))
+    )))
     else $error("xq %0d: count does not follow admissions", b);
   end
 
@@ -243,9 +243,11 @@ bind sx_itr_sched sx_itr_sched_chk #(
 );
 
 bind sx_itr sx_itr_chk #(
-    .NF        (NF),
-    .HALF      (SX_HALF),
-    .OFFER_LEFT(ITR_OFFER_LEFT)
+    .NF         (NF),
+    .HALF       (SX_HALF),
+    .OFFER_LEFT (ITR_OFFER_LEFT),
+    .XQ_LAND_MAX(ITR_XQ_LAND_MAX),
+    .FQ_LAND_MAX(ITR_FQ_LAND_MAX)
 ) u_sx_itr_chk (
     .clk           (clk),
     .rst_n         (rst_n),

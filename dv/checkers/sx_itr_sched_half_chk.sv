@@ -4,8 +4,7 @@
 
 module sx_itr_sched_half_chk #(
     parameter DEC_ENGINES = 4,
-    parameter ROWS        = 512,
-    parameter HALF_DRAIN  = 64
+    parameter ROWS        = 512
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -16,7 +15,14 @@ module sx_itr_sched_half_chk #(
     input logic       sched_scan_valid
 );
 
+  `include "sx_geom.vh"
+  `include "sx_params.vh"
+
+  // The drain is read from the table here rather than taken from the
+  // sequencer, so a wrong table index in the RTL shows as a wrong length.
   // verilog_format: off
+  localparam int ENG_INDEX   = DEC_ENGINES < 1 ? 0 : DEC_ENGINES > 8 ? 7 : DEC_ENGINES - 1;
+  localparam int HALF_DRAIN  = int'(SX_HALF_DRAIN_TABLE[8*ENG_INDEX+:8]);
   localparam int READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
   localparam int READ_STEPS  = 2 * ((ROWS / 2 + DEC_ENGINES - 1) / DEC_ENGINES);
   localparam int HALF        = READ_CYCLES + HALF_DRAIN;
@@ -57,8 +63,7 @@ endmodule
 
 bind sx_itr_sched sx_itr_sched_half_chk #(
     .DEC_ENGINES(DEC_ENGINES),
-    .ROWS       (ROWS),
-    .HALF_DRAIN (SX_HALF_DRAIN)
+    .ROWS       (ROWS)
 ) u_sx_itr_sched_half_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -5,7 +5,7 @@
 module sx_itr_xq_order_chk #(
     parameter LANES    = 12,
     parameter WIDTH    = 41,
-    parameter PUSH_MAX = 7
+    parameter PUSH_MAX = 10
 ) (
     input logic                   clk,
     input logic                   rst_n,

@@ -4,7 +4,7 @@
 
 module sx_itr_xq_room_chk #(
     parameter LANES = 12,
-    parameter DEPTH = 16
+    parameter DEPTH = 18
 ) (
     input logic               clk,
     input logic               rst_n,

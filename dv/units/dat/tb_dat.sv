@@ -12,6 +12,8 @@ module tb_dat;
 `else
   localparam int NF = 12;
 `endif
+  localparam int ENG_INDEX = NF / 3 - 1;
+  localparam int FQ_DEPTH = int'(SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]);
   localparam int D = SX_DAT_DELAY;
   localparam int QUEUES = 32;
   localparam int SF_WORDS = SX_SF_WORDS;
@@ -41,7 +43,7 @@ module tb_dat;
   logic [   NF*11-1:0] itr_flip_word;
   logic [    NF*8-1:0] itr_flip_bit;
   logic [      NF-1:0] itr_flip_code;
-  logic [QUEUES*4-1:0] dat_fq_level;
+  logic [QUEUES*5-1:0] dat_fq_level;
   logic [        31:0] dat_done_valid;
   logic [        31:0] dat_done_code;
   logic [        31:0] dat_done_old;
@@ -50,7 +52,8 @@ module tb_dat;
   logic                sys_rx_sof;
 
   sx_dat #(
-      .NF(NF)
+      .NF      (NF),
+      .FQ_DEPTH(FQ_DEPTH)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -155,11 +158,12 @@ module tb_dat;
   logic        [ 10:0] last_flip_word  [    NF];
   logic                last_flip_valid [    NF];
 
-  // Level and pushes of each flip queue in the cycle before, and the cycles
-  // that pushed more than five flips into one queue
+  // Level and pushes of each flip queue in the cycle before, the cycles that
+  // pushed more than five flips into one queue and the highest level seen
   int unsigned         level_prev      [QUEUES];
   int unsigned         pushes_prev     [QUEUES];
   int unsigned         wide_pushes;
+  int unsigned         level_max;
 
   function automatic void ref_clear();
     edge_count = 0;
@@ -312,8 +316,8 @@ module tb_dat;
       end
 
       // Room left by the level and the pushes of the cycle before
-      level = dat_fq_level[queue*4+:4];
-      if (level_prev[queue] + pushes_prev[queue] + pushes[queue] >= SX_FQ_DEPTH) begin
+      level = dat_fq_level[queue*5+:5];
+      if (level_prev[queue] + pushes_prev[queue] + pushes[queue] >= FQ_DEPTH) begin
         last_flip_valid[lane] = 0;
         continue;
       end
@@ -343,8 +347,9 @@ module tb_dat;
     int unsigned word;
     int unsigned queue;
     for (int q = 0; q < QUEUES; q++) begin
-      level_prev[q]  = dat_fq_level[q*4+:4];
+      level_prev[q]  = dat_fq_level[q*5+:5];
       pushes_prev[q] = 0;
+      if (level_prev[q] > level_max) level_max = level_prev[q];
     end
     for (int lane = 0; lane < NF; lane++) begin
       if (itr_flip_valid[lane]) begin
@@ -588,6 +593,7 @@ module tb_dat;
     repeat_rate = 0;
     one_queue = 0;
     wide_pushes = 0;
+    level_max = 0;
     push(CMD_RESET);
   endfunction
 
@@ -739,7 +745,10 @@ module tb_dat;
         6: end_test(name, 3 * SF_WORDS, 3000, 3);
         7: begin
           if (wide_pushes == 0) fail("no cycle pushed more than five flips into one queue");
-          $display("  %0d queue pushes of more than five flips", wide_pushes);
+          if (level_max != FQ_DEPTH)
+            fail($sformatf("highest flip queue level %0d, depth %0d", level_max, FQ_DEPTH));
+          $display("  %0d queue pushes of more than five flips, highest level %0d of %0d",
+                   wide_pushes, level_max, FQ_DEPTH);
           end_test(name, 2 * SF_WORDS, 3000, 2);
         end
         default: end_test(name, SF_WORDS + 250, 100, 1);

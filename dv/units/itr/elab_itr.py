@@ -3,6 +3,7 @@
 # elab_itr.py : sx_itr elaboration over every parameter pair
 # =============================================================================
 
+import argparse
 import concurrent.futures
 import os
 import subprocess
@@ -12,8 +13,10 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 SCHED_BUDGET = 2040 - 160
-HALF_DRAIN = 64
 SCAN_CYCLES = 48
+
+# Half-iteration drain by DEC_ENGINES, SX_HALF_DRAIN_TABLE of sx_params.vh
+HALF_DRAIN = {2: 64, 3: 64, 4: 64, 5: 64, 6: 66, 7: 70, 8: 76}
 
 RTL = [os.path.join(ROOT, "rtl", f) for f in
        ("sx_itr.v", "sx_itr_sched.v", "sx_itr_map.v", "sx_itr_adm.v", "sx_itr_xq.v",
@@ -23,7 +26,7 @@ INC = [f"-I{ROOT}/rtl/include", f"-I{ROOT}/rtl/tables"]
 
 
 def legal(iterations, engines):
-    half = -(-512 // engines) + HALF_DRAIN
+    half = -(-512 // engines) + HALF_DRAIN[engines]
     return 2 * iterations * half + SCAN_CYCLES <= SCHED_BUDGET
 
 
@@ -60,11 +63,15 @@ def run(pair, build):
 
 
 def main():
-    build = os.path.join(ROOT, "build", "itr")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "itr"))
+    parser.add_argument("--workers", type=int, default=8, help="pairs elaborated at a time")
+    args = parser.parse_args()
+    build = args.build
     os.makedirs(build, exist_ok=True)
     pairs = [(i, e) for i in range(2, 7) for e in range(2, 9)]
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=8) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.workers) as pool:
         results = sorted(pool.map(lambda p: run(p, build), pairs))
     print("ITERATIONS DEC_ENGINES expected verilator   yosys")
     for (iterations, engines), ver, yos in results:

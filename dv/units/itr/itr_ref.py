@@ -219,12 +219,14 @@ RX_DEADLINE = 4736
 RX_FLUSH = 4734
 RX_START_TAIL = 160
 RX_START_LAT = 4
-HALF_DRAIN = 64
 SCAN_CYCLES = 48
+
+# Half-iteration drain by DEC_ENGINES, SX_HALF_DRAIN_TABLE of sx_params.vh
+HALF_DRAIN = {2: 64, 3: 64, 4: 64, 5: 64, 6: 66, 7: 70, 8: 76}
 
 
 def half_cycles(engines, rows=ROWS):
-    return -(-rows // engines) + HALF_DRAIN
+    return -(-rows // engines) + HALF_DRAIN[engines]
 
 
 def port_schedule(t0, t2039, t_end, iterations, engines, rows=ROWS):

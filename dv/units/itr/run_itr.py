@@ -76,11 +76,12 @@ def build_map(build_root, rows=512, jobs=8):
     return os.path.join(out, "obj", "sim")
 
 
-def build_adm(build_root, jobs=8):
-    out = os.path.join(build_root, "adm")
+def build_adm(build_root, engines, jobs=8):
+    out = os.path.join(build_root, f"adm_e{engines}")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-O1", "-Wno-fatal", "-Wno-lint",
            "-Wno-style", "-j", str(jobs), "-CFLAGS", "-O0", f"-I{ROOT}/rtl/include",
-           f"-I{ROOT}/rtl/tables", "--top-module", "tb_sx_itr_adm", "--Mdir",
+           f"-I{ROOT}/rtl/tables", f"-GDEC_ENGINES={engines}", "--top-module", "tb_sx_itr_adm",
+           "--Mdir",
            os.path.join(out, "obj"), "-o", "sim", os.path.join(ROOT, "rtl", "sx_itr_adm.v"),
            os.path.join(ROOT, "dv", "checkers", "sx_itr_adm_chk.sv"),
            os.path.join(HERE, "tb_sx_itr_adm.sv")]
@@ -97,13 +98,18 @@ def build_adm(build_root, jobs=8):
 # -----------------------------------------------------------------------------
 
 
-def xq_push_max(engines):
-    """Write slots of a bank FIFO at DEC_ENGINES engines, from SX_XQ_PUSH_TABLE,
-    whose low byte is the entry of one engine."""
+def engine_table(name):
+    """Entries of a per-DEC_ENGINES table of sx_params.vh, whose low byte is
+    the entry of one engine, as a dict by engine count."""
     with open(os.path.join(ROOT, "rtl", "include", "sx_params.vh")) as f:
-        table = re.search(r"SX_XQ_PUSH_TABLE\s*=\s*\{([^}]*)\}", f.read()).group(1)
+        table = re.search(name + r"\s*=\s*\{([^}]*)\}", f.read()).group(1)
     entries = [int(v.split("'d")[1]) for v in table.split(",")][::-1]
-    return entries[min(max(engines, 1), 8) - 1]
+    return {engines: entries[engines - 1] for engines in range(1, 9)}
+
+
+def xq_push_max(engines):
+    """Write slots of a bank FIFO at DEC_ENGINES engines."""
+    return engine_table("SX_XQ_PUSH_TABLE")[min(max(engines, 1), 8)]
 
 
 
@@ -415,7 +421,7 @@ def check_case(tally, tag, name, iterations, engines, sfs, out):
 
 SCENARIOS = {
     (4, 4, 512): ["ber", "flush", "bank", "burst", "late", "heavy", "linestop", "limit"],
-    (6, 8, 512): ["wide", "bank", "burst", "limit"],
+    (6, 8, 512): ["wide", "bank", "burst", "limit", "late"],
     (3, 3, 512): ["wide"],
     (4, 4, 64): ["small"],
     (2, 8, 32): ["small"],
@@ -424,6 +430,9 @@ DEFAULT_PAIRS = "4,4;6,8"
 
 # The shipped row count and two reduced layouts
 MAP_ROWS = (512, 64, 32)
+
+# Admission limits at the smallest and the largest queues the CI pairs use
+ADM_ENGINES = (4, 8)
 
 
 def run_pair(pair, names, build_root, jobs=8, build_only=False):
@@ -457,19 +466,29 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "itr"))
     parser.add_argument("--pairs", default=DEFAULT_PAIRS)
     parser.add_argument("--jobs", type=int, default=8, help="Verilator build jobs per pair")
+    parser.add_argument("--workers", type=int, default=0,
+                        help="builds and runs at a time, 0 for all at once")
     parser.add_argument("--build-only", action="store_true")
     args = parser.parse_args()
     tally = Tally()
 
     # Reciprocal of 239 used by the data-address map, then the map exhaustively
     tally.check("reciprocal 239", all(((n * 4388) >> 20) == n // 239 for n in range(3824)))
+
+    # The reference schedule keeps its own copy of the drain
+    drain = engine_table("SX_HALF_DRAIN_TABLE")
+    tally.check("half-iteration drain of the reference",
+                all(ref.HALF_DRAIN[e] == drain[e] for e in range(2, 9)),
+                f"{ref.HALF_DRAIN} against {drain}")
     def key(p):
         return f"{p[0]},{p[1]}" + ("" if p[2] == ref.ROWS else f",{p[2]}")
 
     pairs = [p for p in SCENARIOS if args.pairs == "all" or key(p) in args.pairs.split(";")]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(pairs) + len(MAP_ROWS)) as pool:
+    workers = args.workers or len(pairs) + len(MAP_ROWS) + len(ADM_ENGINES)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         map_jobs = {rows: pool.submit(build_map, args.build, rows, args.jobs) for rows in MAP_ROWS}
-        adm_job = pool.submit(build_adm, args.build, args.jobs)
+        adm_jobs = {engines: pool.submit(build_adm, args.build, engines, args.jobs)
+                    for engines in ADM_ENGINES}
         jobs = [pool.submit(run_pair, p, SCENARIOS[p], args.build, args.jobs, args.build_only)
                 for p in pairs]
         for rows, map_job in map_jobs.items():
@@ -481,15 +500,17 @@ def main():
                             res.returncode == 0 and "1 passed, 0 failed" in res.stdout,
                             res.stdout[-2000:])
         # Admission on the last admitting and first refusing value of every check
-        adm_sim = adm_job.result()
-        tally.check("build admission limits", adm_sim is not None)
-        if adm_sim is not None and not args.build_only:
-            res = subprocess.run([adm_sim, *os.environ.get("ITR_SIM_ARGS", "").split()],
-                                 capture_output=True, text=True, timeout=120)
-            with open(os.path.join(args.build, "adm", "sim.log"), "w") as log:
-                log.write(res.stdout + res.stderr)
-            tally.check("admission limits", res.returncode == 0 and " 0 failed" in res.stdout,
-                        res.stdout[-2000:] + res.stderr[-2000:])
+        for engines, adm_job in adm_jobs.items():
+            adm_sim = adm_job.result()
+            tally.check(f"build admission limits e{engines}", adm_sim is not None)
+            if adm_sim is not None and not args.build_only:
+                res = subprocess.run([adm_sim, *os.environ.get("ITR_SIM_ARGS", "").split()],
+                                     capture_output=True, text=True, timeout=120)
+                with open(os.path.join(args.build, f"adm_e{engines}", "sim.log"), "w") as log:
+                    log.write(res.stdout + res.stderr)
+                tally.check(f"admission limits e{engines}",
+                            res.returncode == 0 and " 0 failed" in res.stdout,
+                            res.stdout[-2000:] + res.stderr[-2000:])
         for job in jobs:
             result = job.result()
             tally.passed += result.passed

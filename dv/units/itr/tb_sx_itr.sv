@@ -11,9 +11,13 @@ module tb_sx_itr #(
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  localparam NF = 3 * DEC_ENGINES;
-  localparam MAX_SF = 64;
-  localparam MAX_CYC = 200000;
+  // verilog_format: off
+  localparam NF        = 3 * DEC_ENGINES;
+  localparam MAX_SF    = 64;
+  localparam MAX_CYC   = 200000;
+  localparam ENG_INDEX = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam FQ_DEPTH  = int'(SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]);
+  // verilog_format: on
 
   // ===========================================================================
   // Clock, reset and signals
@@ -50,7 +54,7 @@ module tb_sx_itr #(
   wire  [NF*11-1:0] itr_flip_word;
   wire  [ NF*8-1:0] itr_flip_bit;
   wire  [   NF-1:0] itr_flip_code;
-  logic [ 32*4-1:0] dat_fq_level;
+  logic [ 32*5-1:0] dat_fq_level;
   wire  [      4:0] itr_drop_cnt;
   wire              itr_skip;
   wire              itr_scan_valid;
@@ -320,20 +324,20 @@ module tb_sx_itr #(
         f.code   = itr_flip_code[i];
         f.base   = itr_flip_base;
         m        = 2 * (f.word >> 7) + (f.word & 1);
-        f.bound  = cyc + SX_FLIP_LAT + SX_FLIP_CYCLES * (dat_fq_level[4*m+:4] + fq_rank[m]);
+        f.bound  = cyc + SX_FLIP_LAT + SX_FLIP_CYCLES * (dat_fq_level[5*m+:5] + fq_rank[m]);
         if (f.word >= SX_SF_WORDS) error("flip word out of range");
-        if (fq_level_prev[m] + fq_pushes_prev[m] + fq_rank[m] >= SX_FQ_DEPTH)
+        if (fq_level_prev[m] + fq_pushes_prev[m] + fq_rank[m] >= FQ_DEPTH)
           error($sformatf("queue %0d pushed past the room left the cycle before", m));
         fq_rank[m]++;
         fq[m].push_back(f);
         flips_pushed++;
-        if (fq[m].size() > SX_FQ_DEPTH) error($sformatf("flip queue %0d overfilled", m));
+        if (fq[m].size() > FQ_DEPTH) error($sformatf("flip queue %0d overfilled", m));
       end
     end
     for (int m = 0; m < 32; m++) begin
-      fq_level_prev[m]  = dat_fq_level[4*m+:4];
+      fq_level_prev[m]  = dat_fq_level[5*m+:5];
       fq_pushes_prev[m] = fq_rank[m];
-      dat_fq_level[4*m+:4] <= 4'(fq[m].size());
+      dat_fq_level[5*m+:5] <= 5'(fq[m].size());
       if (fq[m].size() > fq_max_level) fq_max_level = fq[m].size();
     end
   end

@@ -2,18 +2,23 @@
 // tb_sx_itr_adm.sv : admission at its room and write slot limits
 // =============================================================================
 
-module tb_sx_itr_adm;
+module tb_sx_itr_adm #(
+    parameter DEC_ENGINES = 4
+);
 
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
   // verilog_format: off
-  localparam int LANES         = 12;
+  localparam int LANES         = 3 * DEC_ENGINES;
   localparam int PAY_W         = 61;
   localparam int RANK_W        = 5;
   localparam int RANDOM_CYCLES = 20000;
-  localparam int ENG_INDEX     = LANES / 3 - 1;
-  localparam int XQ_PUSH_MAX   = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
+  localparam int ENG_INDEX     = DEC_ENGINES - 1;
+  localparam int XQ_PUSH_MAX   = int'(SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8]);
+  localparam int XQ_DEPTH      = int'(SX_XQ_DEPTH_TABLE[8*ENG_INDEX+:8]);
+  localparam int FQ_DEPTH      = int'(SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]);
+  localparam int ROOM_LANES    = LANES < 16 ? LANES : 16;
   // verilog_format: on
 
   // Limits in the order of the checker tallies
@@ -33,7 +38,7 @@ module tb_sx_itr_adm;
   logic [    LANES*5-1:0] adm_in_queue;
   logic [LANES*PAY_W-1:0] adm_in_pay;
   logic [       16*5-1:0] xq_count;
-  logic [       32*4-1:0] dat_fq_level;
+  logic [       32*5-1:0] dat_fq_level;
   wire  [      LANES-1:0] adm_out_valid;
   wire  [    LANES*4-1:0] adm_out_bank;
   wire  [    LANES*5-1:0] adm_out_rank;
@@ -43,7 +48,9 @@ module tb_sx_itr_adm;
   sx_itr_adm #(
       .LANES      (LANES),
       .PAY_W      (PAY_W),
-      .XQ_PUSH_MAX(XQ_PUSH_MAX)
+      .XQ_PUSH_MAX(XQ_PUSH_MAX),
+      .XQ_DEPTH   (XQ_DEPTH),
+      .FQ_DEPTH   (FQ_DEPTH)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -121,8 +128,8 @@ module tb_sx_itr_adm;
     end
     xq_place = offer.count[offer.bank[lane]] + bank_prev + bank_rank;
     fq_place = offer.level[offer.queue[lane]] + queue_prev + queue_rank;
-    return offer.valid[lane] && bank_rank < XQ_PUSH_MAX && xq_place < SX_XQ_DEPTH &&
-        fq_place < SX_FQ_DEPTH;
+    return offer.valid[lane] && bank_rank < XQ_PUSH_MAX && xq_place < XQ_DEPTH &&
+        fq_place < FQ_DEPTH;
   endfunction
 
   // ===========================================================================
@@ -162,7 +169,7 @@ module tb_sx_itr_adm;
     // before (past the write slots too, so refused requests count)
     for (int requests = 0; requests <= LANES; requests++) begin
       for (int rank = 0; rank < XQ_PUSH_MAX; rank++) begin
-        if (requests + rank > SX_XQ_DEPTH - 1) continue;
+        if (requests + rank > XQ_DEPTH - 1) continue;
         for (int side = 0; side < 2; side++) begin
           side_name = side ? "refused" : "admitted";
           offer = blank($sformatf("fifo room reserve %0d rank %0d %s", requests, rank, side_name));
@@ -170,7 +177,7 @@ module tb_sx_itr_adm;
             offer.valid[lane] = 1'b1;
             offer.bank[lane]  = 7;
           end
-          offer.count[7]     = SX_XQ_DEPTH - 1 - requests - rank + side;
+          offer.count[7]     = XQ_DEPTH - 1 - requests - rank + side;
           offer.target       = rank;
           offer.target_admit = !side;
           add_case(reserve(offer.label, requests, 7, -1), offer);
@@ -182,7 +189,7 @@ module tb_sx_itr_adm;
     // no reserve and with k requests to the queue the cycle before
     for (int requests = 0; requests <= LANES; requests++) begin
       for (int rank = 0; rank < LANES; rank++) begin
-        if (requests + rank > SX_FQ_DEPTH - 1) continue;
+        if (requests + rank > FQ_DEPTH - 1) continue;
         for (int side = 0; side < 2; side++) begin
           side_name = side ? "refused" : "admitted";
           offer = blank($sformatf("flip queue room reserve %0d rank %0d %s", requests, rank,
@@ -191,7 +198,7 @@ module tb_sx_itr_adm;
             offer.valid[lane] = 1'b1;
             offer.queue[lane] = 19;
           end
-          offer.level[19]    = SX_FQ_DEPTH - 1 - requests - rank + side;
+          offer.level[19]    = FQ_DEPTH - 1 - requests - rank + side;
           offer.target       = rank;
           offer.target_admit = !side;
           add_case(reserve(offer.label, requests, -1, 19), offer);
@@ -226,15 +233,15 @@ module tb_sx_itr_adm;
     end
 
     // Every lane on one empty flip queue behind k requests to it the cycle
-    // before, ranks below SX_FQ_DEPTH - k admitted and the rest refused
+    // before, ranks below FQ_DEPTH - k admitted and the rest refused
     for (int requests = 1; requests <= LANES; requests++) begin
       for (int side = 0; side < 2; side++) begin
-        if (SX_FQ_DEPTH - 1 - requests + side >= LANES) continue;
+        if (FQ_DEPTH - 1 - requests + side >= LANES) continue;
         offer = blank($sformatf("flip queue %0d lanes behind %0d requests %s", LANES, requests,
                                 side ? "refused" : "admitted"));
         offer.valid = '1;
         for (int lane = 0; lane < LANES; lane++) offer.queue[lane] = 3;
-        offer.target       = SX_FQ_DEPTH - 1 - requests + side;
+        offer.target       = FQ_DEPTH - 1 - requests + side;
         offer.target_admit = !side;
         add_case(reserve(offer.label, requests, -1, 3), offer);
       end
@@ -243,14 +250,14 @@ module tb_sx_itr_adm;
     // A reserve of requests that were all refused themselves
     for (int side = 0; side < 2; side++) begin
       previous = reserve("refused reserve", 6, -1, 5);
-      previous.level[5] = SX_FQ_DEPTH;
+      previous.level[5] = FQ_DEPTH;
       offer = blank($sformatf("flip queue behind 6 refused requests %s",
                               side ? "refused" : "admitted"));
       for (int lane = 0; lane <= 2; lane++) begin
         offer.valid[lane] = 1'b1;
         offer.queue[lane] = 5;
       end
-      offer.level[5]     = SX_FQ_DEPTH - 1 - 6 - 2 + side;
+      offer.level[5]     = FQ_DEPTH - 1 - 6 - 2 + side;
       offer.target       = 2;
       offer.target_admit = !side;
       add_case(previous, offer);
@@ -259,21 +266,22 @@ module tb_sx_itr_adm;
     // Every lane at both room limits in one cycle, with no reserve and behind
     // one request to each bank and queue. On the refusing side the even lanes
     // find their FIFO one over the limit and the odd lanes their flip queue.
+    // Past 16 lanes the banks run out, so only the first 16 lanes take part.
     for (int requests = 0; requests < 2; requests++) begin
       for (int side = 0; side < 2; side++) begin
         offer = blank($sformatf("all lanes at both room limits reserve %0d %s", requests,
                                 side ? "refused" : "admitted"));
-        offer.valid = '1;
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int lane = 0; lane < ROOM_LANES; lane++) begin
+          offer.valid[lane]     = 1'b1;
           offer.bank[lane]      = lane;
           offer.queue[lane]     = 2 * lane + 1;
-          offer.count[lane]     = SX_XQ_DEPTH - 1 - requests + (side && lane % 2 == 0);
-          offer.level[2*lane+1] = SX_FQ_DEPTH - 1 - requests + (side && lane % 2 == 1);
+          offer.count[lane]     = XQ_DEPTH - 1 - requests + (side && lane % 2 == 0);
+          offer.level[2*lane+1] = FQ_DEPTH - 1 - requests + (side && lane % 2 == 1);
         end
         previous = blank({offer.label, " before"});
         if (requests != 0) begin
-          previous.valid = '1;
-          for (int lane = 0; lane < LANES; lane++) begin
+          for (int lane = 0; lane < ROOM_LANES; lane++) begin
+            previous.valid[lane] = 1'b1;
             previous.bank[lane]  = lane;
             previous.queue[lane] = 2 * lane + 1;
           end
@@ -293,8 +301,8 @@ module tb_sx_itr_adm;
         offer.bank[lane]  = $urandom_range(3);
         offer.queue[lane] = $urandom_range(4);
       end
-      foreach (offer.count[bank]) offer.count[bank] = $urandom_range(SX_XQ_DEPTH - 2);
-      foreach (offer.level[queue]) offer.level[queue] = $urandom_range(SX_FQ_DEPTH);
+      foreach (offer.count[bank]) offer.count[bank] = $urandom_range(XQ_DEPTH - 2);
+      foreach (offer.level[queue]) offer.level[queue] = $urandom_range(FQ_DEPTH);
       offers.push_back(offer);
     end
   endfunction
@@ -351,7 +359,7 @@ module tb_sx_itr_adm;
 
   task automatic occupancies(offer_t offer);
     for (int bank = 0; bank < 16; bank++) xq_count[5*bank+:5] = 5'(offer.count[bank]);
-    for (int queue = 0; queue < 32; queue++) dat_fq_level[4*queue+:4] = 4'(offer.level[queue]);
+    for (int queue = 0; queue < 32; queue++) dat_fq_level[5*queue+:5] = 5'(offer.level[queue]);
   endtask
 
   initial begin
