@@ -251,11 +251,23 @@ void sx_m_init(int iteration_count)
 
 void sx_m_init_params(int iteration_count, int engine_count)
 {
+    if (engine_count < 1 || engine_count > SX_ENGINES_MAX) {
+        fprintf(stderr, "sx_model: DEC_ENGINES %d out of range\n", engine_count);
+        abort();
+    }
     sx_code_setup();
     started = 1;
     iterations = iteration_count < 0 ? 0 : iteration_count;
-    dec_engines = engine_count < 1 ? 1 : engine_count;
+    dec_engines = engine_count;
     model_reset();
+}
+
+/* Cycles of one half-iteration, SX_HALF of the RTL */
+static int half_cycles(void)
+{
+    static const int drain[SX_ENGINES_MAX] = SX_HALF_DRAIN_TABLE;
+
+    return (SX_HALF_READS + dec_engines - 1) / dec_engines + drain[dec_engines - 1];
 }
 
 int sx_m_limit(const char *name)
@@ -274,7 +286,7 @@ int sx_m_limit(const char *name)
     size_t i;
 
     if (name && strcmp(name, "SX_HALF") == 0)
-        return (SX_HALF_READS + dec_engines - 1) / dec_engines + SX_HALF_DRAIN;
+        return half_cycles();
     for (i = 0; name && i < sizeof limits / sizeof limits[0]; i++)
         if (strcmp(name, limits[i].name) == 0)
             return limits[i].value;
@@ -413,7 +425,7 @@ static void zero_fec_halves(uint32_t *word, int sf_word)
  * ---------------------------------------------------------------------------- */
 static int schedule_halves(long long t0, long long t_last, long long t_end, int *scan)
 {
-    long long half = (SX_HALF_READS + dec_engines - 1) / dec_engines + SX_HALF_DRAIN;
+    long long half = half_cycles();
     long long start = t_last + SX_RX_START_TAIL;
     long long left;
     long long halves;

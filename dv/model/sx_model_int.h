@@ -57,8 +57,11 @@
 #define SX_RX_START_LAT   4
 #define SX_TX_LATE_SPAN   2643
 #define SX_HALF_READS     512
-#define SX_HALF_DRAIN     64
 #define SX_SCAN_CYCLES    48
+
+/* Drain cycles of a half-iteration, entry k - 1 for DEC_ENGINES k */
+#define SX_ENGINES_MAX      8
+#define SX_HALF_DRAIN_TABLE {64, 64, 64, 64, 64, 66, 70, 76}
 
 typedef struct {
     uint8_t bit[SX_ROWS][SX_COLS];

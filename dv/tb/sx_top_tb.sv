@@ -62,12 +62,18 @@ module sx_top_tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The model keeps its own drain table, so its SX_HALF is checked against
+  // the one the RTL takes from sx_params.vh
+  localparam int TB_RTL_HALF = (SX_ROWS + DEC_ENGINES - 1) / DEC_ENGINES +
+      int'(SX_HALF_DRAIN_TABLE[8*(DEC_ENGINES-1)+:8]);
+
   // ---------------------------------------------------------------------------
   // Test settings
   // ---------------------------------------------------------------------------
   string           test_name;
   string           target_name;
   string           cases_dir;
+  string           case_name;
   int              pattern_kind;
   int              superframes;
   int              clean_superframes;
@@ -81,6 +87,7 @@ module sx_top_tb;
   bit              compare_alarms;
   bit              row_burst;
   bit              row_cut;
+  bit              row_case;
   bit              alternate;
 
   // ---------------------------------------------------------------------------
@@ -173,7 +180,15 @@ module sx_top_tb;
   bit              burst_sf        [int];
   longint          sf_mismatch     [int];
   longint          sf_first_residual[int];
+  longint          sf_model_residual[int];
+  longint          sf_extra_residual[int];
+  longint          row_first_extra;
   string           row_residual;
+  string           row_extra;
+
+  // Errors of the row burst or of a case file, as (row, column)
+  int              burst_rows      [$];
+  int              burst_cols      [$];
 
   // Source edges kept for the schedule check, keyed by source word index
   longint          watch_edge      [longint];
@@ -191,24 +206,26 @@ module sx_top_tb;
   // ---------------------------------------------------------------------------
   function automatic longint unsigned named_seed(string name);
     case (name)
-      "loop":     return 64'h0000_5358_1001;
-      "fas_emul": return 64'h0000_5358_1002;
-      "slip":     return 64'h0000_5358_1003;
-      "burst":    return 64'h0000_5358_1004;
-      "bank":     return 64'h0000_5358_1005;
-      "miscorr":  return 64'h0000_5358_1006;
-      "toggle":   return 64'h0000_5358_1007;
-      "reset":    return 64'h0000_5358_1008;
-      "gaps":     return 64'h0000_5358_1009;
-      "bercurve": return 64'h0000_5358_100A;
-      "txlate":   return 64'h0000_5358_100B;
-      "linestop": return 64'h0000_5358_100C;
-      "stoplim":  return 64'h0000_5358_100D;
-      "ctrledge": return 64'h0000_5358_100E;
-      "rowburst": return 64'h0000_5358_100F;
-      "rowhalf":  return 64'h0000_5358_1010;
-      "droprun":  return 64'h0000_5358_1011;
-      default:    return 64'h0000_5358_10FF;
+      "loop":       return 64'h0000_5358_1001;
+      "fas_emul":   return 64'h0000_5358_1002;
+      "slip":       return 64'h0000_5358_1003;
+      "burst":      return 64'h0000_5358_1004;
+      "bank":       return 64'h0000_5358_1005;
+      "miscorr":    return 64'h0000_5358_1006;
+      "toggle":     return 64'h0000_5358_1007;
+      "reset":      return 64'h0000_5358_1008;
+      "gaps":       return 64'h0000_5358_1009;
+      "bercurve":   return 64'h0000_5358_100A;
+      "txlate":     return 64'h0000_5358_100B;
+      "linestop":   return 64'h0000_5358_100C;
+      "stoplim":    return 64'h0000_5358_100D;
+      "ctrledge":   return 64'h0000_5358_100E;
+      "rowburst":   return 64'h0000_5358_100F;
+      "rowhalf":    return 64'h0000_5358_1010;
+      "droprun":    return 64'h0000_5358_1011;
+      "refuse":     return 64'h0000_5358_1012;
+      "refusehalf": return 64'h0000_5358_1013;
+      default:      return 64'h0000_5358_10FF;
     endcase
   endfunction
 
@@ -217,6 +234,7 @@ module sx_top_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "loop";
     if (!$value$plusargs("TARGET_NAME=%s", target_name)) target_name = "tb-top";
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("CASE=%s", case_name)) case_name = "";
     if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "nominal";
     if (!$value$plusargs("SF=%d", superframes)) superframes = 8;
     if (!$value$plusargs("CLEAN=%d", clean_superframes)) clean_superframes = 0;
@@ -281,9 +299,10 @@ module sx_top_tb;
         clean_superframes = 1;
         ber               = 1.0e-3;
       end
-      "rowburst", "rowhalf": begin
+      "rowburst", "rowhalf", "refuse", "refusehalf": begin
         row_burst      = 1'b1;
-        row_cut        = test_name == "rowhalf";
+        row_cut        = test_name == "rowhalf" || test_name == "refusehalf";
+        row_case       = test_name == "refuse" || test_name == "refusehalf";
         compare_alarms = 1'b1;
         pattern_name   = "full";
         superframes    = 6;
@@ -404,8 +423,48 @@ module sx_top_tb;
   // Ten errors in rows 440 to 447, at most three in any horizontal row, so
   // that the first horizontal half-iteration corrects all of them
   function automatic void plan_row_burst();
-    for (int index = 0; index < TB_ROW_ERRORS; index++)
+    for (int index = 0; index < TB_ROW_ERRORS; index++) begin
+      burst_rows.push_back(TB_ROW_ROWS[index]);
+      burst_cols.push_back(TB_ROW_COLS[index]);
       plan_flip(TB_ROW_SF, TB_ROW_ROWS[index], TB_ROW_COLS[index]);
+    end
+  endfunction
+
+  // Errors of refuse_<case>.txt, one row and column a line, in the same
+  // superframe as the row burst
+  function automatic void plan_row_case();
+    int    file;
+    int    row;
+    int    col;
+    int    line_number;
+    int    unparsed;
+    string name;
+    string line;
+    name = {cases_dir, "/refuse_", case_name, ".txt"};
+    file = case_name == "" ? 0 : $fopen(name, "r");
+    tally.check("case file read", file != 0, $sformatf("cannot open %s", name));
+    if (file == 0) return;
+    line_number = 0;
+    unparsed    = 0;
+    while ($fgets(line, file) > 0) begin
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if ($sscanf(line, "%d %d", row, col) != 2 || row < 0 || row >= SX_ROWS || col < 0 ||
+          col >= SX_CODE_LEN) begin
+        tally.check("case file lines parsed", 1'b0, $sformatf("%s line %0d: %s", name,
+                                                              line_number, line));
+        unparsed++;
+        continue;
+      end
+      burst_rows.push_back(row);
+      burst_cols.push_back(col);
+      plan_flip(TB_ROW_SF, row, col);
+    end
+    $fclose(file);
+    tally.check("case file read", burst_rows.size() != 0 && unparsed == 0,
+                $sformatf("%s: %0d errors, %0d lines not parsed", name, burst_rows.size(),
+                          unparsed));
+    $display("case %s: %0d errors in superframe %0d", case_name, burst_rows.size(), TB_ROW_SF);
   endfunction
 
   function automatic int plan_bits();
@@ -695,6 +754,8 @@ module sx_top_tb;
     int         slot;
     int         sf;
     int         sf_word;
+    bit [255:0] model_diff;
+    bit [255:0] extra;
 
     got = sx_m_rx_pop(expected, expected_sof);
     sf  = -1;
@@ -740,6 +801,20 @@ module sx_top_tb;
           sf_first_residual[sf] = longint'(cycle);
         if (row_burst && sf == TB_ROW_SF) note_row_residual(sf_word, sys_rx_data ^ ref_word[slot]);
         sf_residual[sf] += popcount256(sys_rx_data ^ ref_word[slot]);
+
+        // Residual bits of the model, and those of the DUT where the model has none
+        if (got != 0) begin
+          model_diff = expected ^ ref_word[slot];
+          extra      = (sys_rx_data ^ ref_word[slot]) & ~model_diff;
+          sf_model_residual[sf] = (sf_model_residual.exists(sf) ? sf_model_residual[sf] : 0) +
+              popcount256(model_diff);
+          sf_extra_residual[sf] = (sf_extra_residual.exists(sf) ? sf_extra_residual[sf] : 0) +
+              popcount256(extra);
+          if (row_burst && sf == TB_ROW_SF && extra != '0) begin
+            if (row_extra == "") row_first_extra = longint'(cycle);
+            row_extra = {row_extra, array_bits(sf_word, extra)};
+          end
+        end
       end
       if (sys_rx_sof && (sf < 0 || sf_word % SX_FRAME_WORDS != 0)) sof_misplaced++;
     end
@@ -1069,7 +1144,8 @@ module sx_top_tb;
         tally.check("planned errors sent", planned_bits == longint'(plan_bits()),
                     $sformatf("%0d of %0d", planned_bits, plan_bits()));
       end
-      "rowburst", "rowhalf": row_burst_checks(dut_count, apb.rdata["alarm"]);
+      "rowburst", "rowhalf", "refuse", "refusehalf":
+        row_burst_checks(dut_count, apb.rdata["alarm"]);
       "reset": begin
         tally.check("APB read held through reset completes one edge after its end",
                     apb.done("lof_in_reset") && apb.accepted["lof_in_reset"] &&
@@ -1103,13 +1179,21 @@ module sx_top_tb;
   // Row burst checks
   // ---------------------------------------------------------------------------
   function automatic void note_row_residual(int sf_word, bit [255:0] diff);
-    int row;
-    int col;
+    row_residual = {row_residual, array_bits(sf_word, diff)};
+  endfunction
+
+  // Set bits of one superframe word as (I,J) of the code array
+  function automatic string array_bits(int sf_word, bit [255:0] bits);
+    string text;
+    int    row;
+    int    col;
+    text = "";
     for (int index = 255; index >= 0; index--) begin
-      if (!diff[index]) continue;
+      if (!bits[index]) continue;
       word_to_array(sf_word, index, row, col);
-      row_residual = {row_residual, $sformatf(" (%0d,%0d)", row, col)};
+      text = {text, $sformatf(" (%0d,%0d)", row, col)};
     end
+    return text;
   endfunction
 
   // Each planned position maps to a word and bit and back
@@ -1118,12 +1202,12 @@ module sx_top_tb;
     int bit_index;
     int row;
     int col;
-    for (int index = 0; index < TB_ROW_ERRORS; index++) begin
-      array_to_word(TB_ROW_ROWS[index], TB_ROW_COLS[index], word, bit_index);
+    foreach (burst_rows[index]) begin
+      array_to_word(burst_rows[index], burst_cols[index], word, bit_index);
       word_to_array(word, bit_index, row, col);
-      tally.check("array map round trip", row == TB_ROW_ROWS[index] && col == TB_ROW_COLS[index],
+      tally.check("array map round trip", row == burst_rows[index] && col == burst_cols[index],
                   $sformatf("(%0d,%0d): word %0d bit %0d maps back to (%0d,%0d)",
-                            TB_ROW_ROWS[index], TB_ROW_COLS[index], word, bit_index, row, col));
+                            burst_rows[index], burst_cols[index], word, bit_index, row, col));
     end
   endfunction
 
@@ -1142,6 +1226,11 @@ module sx_top_tb;
     longint halves;
     bit     scan;
     bit     flushed;
+    bit     complete;
+    int     errors;
+    longint residual;
+    longint model_residual;
+    longint extra_residual;
     string  where;
 
     check_row_map();
@@ -1152,12 +1241,14 @@ module sx_top_tb;
     dut_s   = dut_count[CNT_S_ONES] + dut_count[CNT_S_ZEROS];
     where   = $sformatf("seed 0x%0h superframe %0d", seed, TB_ROW_SF);
 
-    tally.check("planned errors sent",
-                planned_bits == TB_ROW_ERRORS && plan_bits() == TB_ROW_ERRORS,
-                $sformatf("%s: expected %0d, got %0d", where, TB_ROW_ERRORS, planned_bits));
-    tally.check("model corrects all horizontally", model_h == TB_ROW_ERRORS && model_s == 0,
-                $sformatf("%s: expected H %0d S 0, model H %0d S %0d", where, TB_ROW_ERRORS,
-                          model_h, model_s));
+    errors  = burst_rows.size();
+    tally.check("planned errors sent", errors != 0 && planned_bits == errors &&
+                plan_bits() == errors, $sformatf("%s: expected %0d, got %0d", where, errors,
+                                                 planned_bits));
+    if (!row_case)
+      tally.check("model corrects all horizontally", model_h == errors && model_s == 0,
+                  $sformatf("%s: expected H %0d S 0, model H %0d S %0d", where, errors, model_h,
+                            model_s));
     tally.check("corrections equal the model", dut_h == model_h && dut_s == model_s,
                 $sformatf("%s: expected H %0d S %0d, got H %0d S %0d", where, model_h, model_s,
                           dut_h, dut_s));
@@ -1165,14 +1256,25 @@ module sx_top_tb;
                 $sformatf("%s: expected CNT_DROPPED 0, got %0d", where, dut_count[CNT_DROPPED]));
     tally.check("ALARM.DROP clear", !alarm[ALARM_DROP],
                 $sformatf("%s: expected DROP clear, got ALARM 0x%h", where, alarm));
-    tally.check("superframe leaves sys_rx as sent", sf_words.exists(TB_ROW_SF) &&
-                sf_words[TB_ROW_SF] == SX_SF_WORDS && sf_residual[TB_ROW_SF] == 0, $sformatf(
-                "%s cycle %0d: expected 0 residual bits, got %0d at (I,J)%s", where,
-                sf_first_residual.exists(TB_ROW_SF) ? sf_first_residual[TB_ROW_SF] : -1,
-                sf_residual.exists(TB_ROW_SF) ? sf_residual[TB_ROW_SF] : -1, row_residual));
+
+    // A case cut to one half-iteration can leave bits that the model leaves too
+    residual       = sf_residual.exists(TB_ROW_SF) ? sf_residual[TB_ROW_SF] : -1;
+    model_residual = sf_model_residual.exists(TB_ROW_SF) ? sf_model_residual[TB_ROW_SF] : -1;
+    extra_residual = sf_extra_residual.exists(TB_ROW_SF) ? sf_extra_residual[TB_ROW_SF] : -1;
+    complete       = sf_words.exists(TB_ROW_SF) && sf_words[TB_ROW_SF] == SX_SF_WORDS;
+    if (!row_case || !row_cut)
+      tally.check("superframe leaves sys_rx as sent", complete && residual == 0, $sformatf(
+                  "%s cycle %0d: expected 0 residual bits, got %0d at (I,J)%s", where,
+                  sf_first_residual.exists(TB_ROW_SF) ? sf_first_residual[TB_ROW_SF] : -1,
+                  residual, row_residual));
+    if (row_case)
+      tally.check("no residual beyond the model", complete && extra_residual == 0,
+                  $sformatf("%s cycle %0d: expected 0, got %0d at (I,J)%s", where,
+                            row_extra == "" ? -1 : row_first_extra, extra_residual, row_extra));
     $display("%s: corrections H %0d S %0d (model H %0d S %0d), refused %0d, residual bits %0d",
-             where, dut_h, dut_s, model_h, model_s, dut_count[CNT_DROPPED],
-             sf_residual.exists(TB_ROW_SF) ? sf_residual[TB_ROW_SF] : -1);
+             where, dut_h, dut_s, model_h, model_s, dut_count[CNT_DROPPED], residual);
+    $display("%s: model residual bits %0d, residual bits where the model has none %0d", where,
+             model_residual, extra_residual);
     if (!row_cut) begin
       tally.check("full schedule", model_count[CNT_SKIPPED] == 0,
                   $sformatf("%s: expected 0 skipped, model %0d", where, model_count[CNT_SKIPPED]));
@@ -1319,6 +1421,9 @@ module sx_top_tb;
     rng     = new(seed);
 
     sx_m_init_params(ITERATIONS, DEC_ENGINES);
+    tally.check("model SX_HALF equals the RTL", sx_m_limit("SX_HALF") == TB_RTL_HALF, $sformatf(
+                "DEC_ENGINES %0d: model %0d, RTL %0d", DEC_ENGINES, sx_m_limit("SX_HALF"),
+                TB_RTL_HALF));
     sx_m_src_seed(longint'(seed));
     sx_m_bsc_seed(longint'(seed ^ 64'h5BD1_E995_0000_0001));
     case (test_name)
@@ -1332,6 +1437,11 @@ module sx_top_tb;
       "rowburst": plan_row_burst();
       "rowhalf": begin
         plan_row_burst();
+        plan_row_cut();
+      end
+      "refuse":   plan_row_case();
+      "refusehalf": begin
+        plan_row_case();
         plan_row_cut();
       end
       default:   ;

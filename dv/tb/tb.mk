@@ -19,6 +19,7 @@ TB_CHECKERS   ?= $(sort $(wildcard $(TB_ROOT)/dv/checkers/*.sv))
 TB_RXC_CHK    ?= $(filter-out %/sx_top_chk.sv %/sx_aln_chk.sv %/sx_aln_rx_chk.sv %/sx_aln_tx_chk.sv \
                    %/sx_enc_chk.sv %/sx_csr_chk.sv,$(TB_CHECKERS))
 TB_MODEL_SRC  ?= $(filter-out %_cli.c,$(sort $(wildcard $(TB_ROOT)/dv/model/*.c)))
+TB_MODEL_HDR  ?= $(sort $(wildcard $(TB_ROOT)/dv/model/*.h))
 
 TB_DIR        := $(TB_ROOT)/dv/tb
 TB_PKG        := $(TB_DIR)/sx_tb_pkg.sv
@@ -59,14 +60,14 @@ TB_POWERUP := $(TB_DIR)/sx_tb_powerup.sv
 TB_TOP_SRC := $(TB_PKG) $(TB_CHECKERS) $(TB_DIR)/sx_top_tb.sv $(TB_RTL) $(TB_RAM_MODELS) $(TB_POWERUP)
 TB_RXC_SRC := $(TB_PKG) $(TB_RXC_CHK) $(TB_DIR)/sx_rxc_tb.sv $(TB_RTL) $(TB_RAM_MODELS)
 
-$(TB_BUILD)/top_i%/Vsx_top_tb: $(TB_TOP_SRC) $(TB_C) $(TB_MODEL_SRC)
+$(TB_BUILD)/top_i%/Vsx_top_tb: $(TB_TOP_SRC) $(TB_C) $(TB_MODEL_SRC) $(TB_MODEL_HDR)
 	@mkdir -p $(dir $@)
 	$(TB_VERILATOR) $(TB_FLAGS) --top-module sx_top_tb -Mdir $(dir $@) -o Vsx_top_tb \
 	  -GITERATIONS=$(word 1,$(subst _e, ,$*)) -GDEC_ENGINES=$(word 2,$(subst _e, ,$*)) \
 	  $(TB_TOP_SRC) $(abspath $(TB_C) $(TB_MODEL_SRC)) > $(dir $@)build.log 2>&1 \
 	  || (tail -n 40 $(dir $@)build.log; exit 1)
 
-$(TB_BUILD)/rxc_i%/Vsx_rxc_tb: $(TB_RXC_SRC) $(TB_C) $(TB_MODEL_SRC)
+$(TB_BUILD)/rxc_i%/Vsx_rxc_tb: $(TB_RXC_SRC) $(TB_C) $(TB_MODEL_SRC) $(TB_MODEL_HDR)
 	@mkdir -p $(dir $@)
 	$(TB_VERILATOR) $(TB_FLAGS) --top-module sx_rxc_tb -Mdir $(dir $@) -o Vsx_rxc_tb \
 	  -GITERATIONS=$(word 1,$(subst _e, ,$*)) -GDEC_ENGINES=$(word 2,$(subst _e, ,$*)) \
@@ -108,6 +109,32 @@ tb-top-rowburst$(1)-half: $(call tb_top_bin,$(ITERATIONS),$(1))
 	$$(call tb_run,$$@,$(call tb_top_bin,$(ITERATIONS),$(1)),+TEST=rowhalf)
 endef
 $(foreach e,$(TB_ROW_ENGINES),$(eval $(call tb_row_rule,$(e))))
+
+# Refusal cases, each read from refuse_<case>.txt and run at ITERATIONS 4 and
+# its own DEC_ENGINES, with the full schedule and with one half-iteration left.
+# No correction may be refused in any of them.
+#   a, b (DEC_ENGINES 4)  eight corrections of one read step cross into one
+#                         bank, bank 11 for a and bank 15 for b (write slots)
+#   c, d (DEC_ENGINES 8)  28 and 34 corrections of the first half-iteration
+#                         go to one flip queue within 29 and 41 read steps
+#                         (flip queue room)
+#   e (DEC_ENGINES 8)     28 corrections of the first half-iteration, read
+#                         in 14 steps, cross into bank 13 (bank FIFO room)
+TB_REFUSE_E4 := a b
+TB_REFUSE_E8 := c d e
+TB_REFUSE    := $(addprefix tb-top-refuse-,$(TB_REFUSE_E4) $(TB_REFUSE_E8))
+
+.PHONY: $(TB_REFUSE) $(addsuffix -half,$(TB_REFUSE))
+
+define tb_refuse_rule
+tb-top-refuse-$(1): $(call tb_top_bin,4,$(2))
+	$$(call tb_run,$$@,$(call tb_top_bin,4,$(2)),+TEST=refuse +CASE=$(1))
+
+tb-top-refuse-$(1)-half: $(call tb_top_bin,4,$(2))
+	$$(call tb_run,$$@,$(call tb_top_bin,4,$(2)),+TEST=refusehalf +CASE=$(1))
+endef
+$(foreach c,$(TB_REFUSE_E4),$(eval $(call tb_refuse_rule,$(c),4)))
+$(foreach c,$(TB_REFUSE_E8),$(eval $(call tb_refuse_rule,$(c),8)))
 
 TB_STOPS := 3000 17000 40000
 
@@ -208,6 +235,7 @@ tb-rxc-linestop-limits: $(TB_RXC)
 TB_CI := $(addprefix tb-top-,$(TB_TOP_TESTS)) tb-top-gaps-full tb-top-gaps-maxgap \
          tb-top-gaps-fourfive tb-top-target4 \
          $(foreach e,$(TB_ROW_ENGINES),tb-top-rowburst$(e) tb-top-rowburst$(e)-half) \
+         $(TB_REFUSE) $(addsuffix -half,$(TB_REFUSE)) \
          $(addprefix tb-rxc-,$(TB_RXC_TESTS)) $(addprefix tb-rxc-gaps-,full nominal maxgap sfgap) \
          $(addprefix tb-rxc-linestop-,$(TB_STOPS) limits)
 
