@@ -1,6 +1,7 @@
 [tasks]
 prove prove_task
 lanes15 prove_task
+engines2 prove_task
 cover
 
 [options]
@@ -14,9 +15,10 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=8
-lanes15: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=15
-cover: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv
+prove: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=8 -G DEC_ENGINES=4
+engines2: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=6 -G DEC_ENGINES=2
+lanes15: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=15 -G DEC_ENGINES=5
+cover: read_slang -D FORMAL -I. sx_dat_fq.v sx_dat_bank.v sx_ram_sp.v sx_dat_fq_fv.sv --top sx_dat_fq_fv -G NF=15 -G DEC_ENGINES=5
 prep -top sx_dat_fq_fv
 memory_map
 opt -fast

@@ -3,11 +3,12 @@
 // =============================================================================
 
 module sx_dat_fq_fv #(
-    parameter NF         = 15,
-    parameter WORD_W     = 2,
-    parameter PAIR_W     = 1,
-    parameter BIT_W      = 1,
-    parameter LAND_SLACK = 4
+    parameter DEC_ENGINES = 4,
+    parameter NF          = 12,
+    parameter WORD_W      = 2,
+    parameter PAIR_W      = 1,
+    parameter BIT_W       = 1,
+    parameter LAND_SLACK  = 4
 ) (
     input logic                             clk,
     input logic [                   NF-1:0] flip_valid,
@@ -28,13 +29,17 @@ module sx_dat_fq_fv #(
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
+  // Queue depth of the engine count, as sx_rxc gives it to sx_dat
   // verilog_format: off
-  localparam ROW_W    = 6;
-  localparam RANK_W   = 4;
-  localparam LEVEL_W  = 4;
-  localparam ENTRY_W  = PAIR_W + ROW_W + BIT_W + 1;
-  localparam DEPTH    = SX_FQ_DEPTH;
-  localparam AGE_W    = 7;
+  localparam ENG_INDEX = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam DEPTH     = {24'd0, SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
+  localparam FILL      = (NF < DEPTH) ? NF : DEPTH;
+  localparam ROW_W     = 6;
+  localparam RANK_W    = 5;
+  localparam LEVEL_W   = SX_FQ_LEVEL_W;
+  localparam COUNT_W   = 5;
+  localparam ENTRY_W   = PAIR_W + ROW_W + BIT_W + 1;
+  localparam AGE_W     = 7;
   localparam [1:0] TR_IDLE   = 2'd0;
   localparam [1:0] TR_QUEUED = 2'd1;
   localparam [1:0] TR_LAND   = 2'd2;
@@ -60,13 +65,13 @@ module sx_dat_fq_fv #(
   logic [        NF-1:0] lane_valid_q;
   logic [ NF*RANK_W-1:0] lane_rank_q;
   logic [NF*ENTRY_W-1:0] lane_entry_q;
-  logic [           3:0] push_count;
+  logic [   COUNT_W-1:0] push_count;
 
   always @* begin : p_rank
     integer lane;
     integer other;
 
-    push_count = 4'd0;
+    push_count = {COUNT_W{1'b0}};
     for (lane = 0; lane < NF; lane = lane + 1) begin
       lane_rank[lane*RANK_W+:RANK_W] = {RANK_W{1'b0}};
       for (other = 0; other < lane; other = other + 1) begin
@@ -108,6 +113,7 @@ module sx_dat_fq_fv #(
 
   sx_dat_fq #(
       .NF     (NF),
+      .DEPTH  (DEPTH),
       .RANK_W (RANK_W),
       .PAIR_W (PAIR_W),
       .ROW_W  (ROW_W),
@@ -167,12 +173,12 @@ module sx_dat_fq_fv #(
   // pushes of that cycle as reserve. The address plan keeps the stream off a
   // macro while it takes a flip.
   logic [LEVEL_W-1:0] level_prev_q;
-  logic [        3:0] push_prev_q;
+  logic [COUNT_W-1:0] push_prev_q;
   logic               flip_req_prev_q;
 
   always @(posedge clk) begin
     level_prev_q    <= rst_n ? fq_level : {LEVEL_W{1'b0}};
-    push_prev_q     <= rst_n ? push_count : 4'd0;
+    push_prev_q     <= rst_n ? push_count : {COUNT_W{1'b0}};
     flip_req_prev_q <= rst_n && fq_rd_req;
   end
 
@@ -180,7 +186,7 @@ module sx_dat_fq_fv #(
     if (!rst_n) begin
       assume (flip_valid == {NF{1'b0}});
     end
-    if (push_count != 4'd0) begin
+    if (push_count != {COUNT_W{1'b0}}) begin
       assume (level_prev_q + push_prev_q + push_count <= DEPTH);
     end
     assume (rdout_req + direct_req + buffer_req <= 1);
@@ -447,14 +453,14 @@ module sx_dat_fq_fv #(
   localparam [2:0] OP_WRFLIP   = 3'd5;
   // verilog_format: on
 
-  logic [       3:0] lane_count;
-  logic [       4:0] tail_expect;
-  logic [ AGE_W-1:0] rem_a;
-  logic [ AGE_W-1:0] rem_b;
-  logic [WORD_W-1:0] ram_word;
-  logic [       2:0] bank_op;
-  logic [ ROW_W-1:0] bank_row;
-  logic [ BIT_W-1:0] bank_bit;
+  logic [COUNT_W-1:0] lane_count;
+  logic [  LEVEL_W:0] tail_expect;
+  logic [  AGE_W-1:0] rem_a;
+  logic [  AGE_W-1:0] rem_b;
+  logic [ WORD_W-1:0] ram_word;
+  logic [        2:0] bank_op;
+  logic [  ROW_W-1:0] bank_row;
+  logic [  BIT_W-1:0] bank_bit;
 
   localparam logic [WORD_W-1:0] MASK_ONE = 1;
 
@@ -470,7 +476,7 @@ module sx_dat_fq_fv #(
   always @* begin : p_lane_count
     integer lane;
 
-    lane_count   = 4'd0;
+    lane_count   = {COUNT_W{1'b0}};
     lane_holds_a = 1'b0;
     lane_holds_b = 1'b0;
     for (lane = 0; lane < NF; lane = lane + 1) begin
@@ -574,10 +580,12 @@ module sx_dat_fq_fv #(
     if (rst_n) begin
       c_order : cover (b_after_a_q && state_b_q == TR_LAND && age_b_q > 8);
       c_rdout : cover (ref_expect_valid_q && ref_flipped_q);
-      c_many_pushes : cover (push_count > 4'd5);
-      c_fill : cover (push_count == DEPTH);
+      c_many_pushes : cover (push_count > 5);
+      // The lanes of an engine count never fill its queue in one cycle, so
+      // the fill cover asks for every lane when the queue is deeper
+      c_fill : cover (push_count == FILL);
       c_reserve_full :
-      cover (push_count != 4'd0 && push_prev_q != 4'd0 &&
+      cover (push_count != 0 && push_prev_q != 0 &&
              level_prev_q + push_prev_q + push_count == DEPTH);
     end
   end

@@ -12,17 +12,20 @@ module sx_itr_adm_fv #(
     input logic [    LANES*5-1:0] adm_in_queue,
     input logic [LANES*PAY_W-1:0] adm_in_pay,
     input logic [       16*5-1:0] xq_count,
-    input logic [       32*4-1:0] dat_fq_level
+    input logic [       32*5-1:0] dat_fq_level
 );
 
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // Write slots of the engine count that LANES stands for, as sx_itr takes them
+  // Write slots and queue depths of the engine count that LANES stands for,
+  // as sx_itr takes them
   // verilog_format: off
   localparam RANK_W      = 5;
   localparam ENG_INDEX   = (LANES / 3 < 1) ? 0 : (LANES / 3 > 8) ? 7 : LANES / 3 - 1;
-  localparam XQ_PUSH_MAX = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
+  localparam XQ_PUSH_MAX = {24'd0, SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8]};
+  localparam XQ_DEPTH    = {24'd0, SX_XQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
+  localparam FQ_DEPTH    = {24'd0, SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
   // verilog_format: on
 
   // ===========================================================================
@@ -43,7 +46,9 @@ module sx_itr_adm_fv #(
   sx_itr_adm #(
       .LANES      (LANES),
       .PAY_W      (PAY_W),
-      .XQ_PUSH_MAX(XQ_PUSH_MAX)
+      .XQ_PUSH_MAX(XQ_PUSH_MAX),
+      .XQ_DEPTH   (XQ_DEPTH),
+      .FQ_DEPTH   (FQ_DEPTH)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -69,10 +74,10 @@ module sx_itr_adm_fv #(
     integer q;
 
     for (b = 0; b < 16; b = b + 1) begin
-      assume (xq_count[5*b+:5] <= SX_XQ_DEPTH);
+      assume (xq_count[5*b+:5] <= XQ_DEPTH);
     end
     for (q = 0; q < 32; q = q + 1) begin
-      assume (dat_fq_level[4*q+:4] <= SX_FQ_DEPTH);
+      assume (dat_fq_level[5*q+:5] <= FQ_DEPTH);
     end
     if (!rst_n) begin
       assume (adm_in_valid == {LANES{1'b0}});
@@ -94,7 +99,7 @@ module sx_itr_adm_fv #(
   logic [    LANES*5-1:0] queue_ad_q;
   logic [LANES*PAY_W-1:0] pay_ad_q;
   logic [       16*5-1:0] xq_count_ad_q;
-  logic [       32*4-1:0] fq_level_ad_q;
+  logic [       32*5-1:0] fq_level_ad_q;
   logic [      LANES-1:0] valid_pv_q;
   logic [    LANES*4-1:0] bank_pv_q;
   logic [    LANES*5-1:0] queue_pv_q;
@@ -215,12 +220,12 @@ module sx_itr_adm_fv #(
       end
 
       count    = xq_count_ad_q[5*bank_ad_q[4*i+:4]+:5];
-      level    = fq_level_ad_q[4*queue_ad_q[5*i+:5]+:4];
+      level    = fq_level_ad_q[5*queue_ad_q[5*i+:5]+:5];
       xq_place = count + bank_prev + bank_rank;
       fq_place = level + queue_prev + queue_rank;
       slot_ok  = bank_rank < XQ_PUSH_MAX;
-      xq_room  = xq_place < SX_XQ_DEPTH;
-      fq_room  = fq_place < SX_FQ_DEPTH;
+      xq_room  = xq_place < XQ_DEPTH;
+      fq_room  = fq_place < FQ_DEPTH;
       rule     = valid_ad_q[i] && slot_ok && xq_room && fq_room;
 
       if (valid_ad_q[i] && xq_room && fq_room) begin
@@ -232,18 +237,18 @@ module sx_itr_adm_fv #(
         end
       end
       if (valid_ad_q[i] && slot_ok && fq_room && bank_prev != 0) begin
-        if (xq_place == SX_XQ_DEPTH - 1 && adm_out_valid[i]) begin
+        if (xq_place == XQ_DEPTH - 1 && adm_out_valid[i]) begin
           xq_room_admitted = 1'b1;
         end
-        if (xq_place == SX_XQ_DEPTH && !adm_out_valid[i]) begin
+        if (xq_place == XQ_DEPTH && !adm_out_valid[i]) begin
           xq_room_refused = 1'b1;
         end
       end
       if (valid_ad_q[i] && slot_ok && xq_room && queue_prev != 0) begin
-        if (fq_place == SX_FQ_DEPTH - 1 && adm_out_valid[i]) begin
+        if (fq_place == FQ_DEPTH - 1 && adm_out_valid[i]) begin
           fq_room_admitted = 1'b1;
         end
-        if (fq_place == SX_FQ_DEPTH && !adm_out_valid[i]) begin
+        if (fq_place == FQ_DEPTH && !adm_out_valid[i]) begin
           fq_room_refused = 1'b1;
         end
       end
@@ -265,14 +270,14 @@ module sx_itr_adm_fv #(
           assert (bank_admitted < XQ_PUSH_MAX);
 
           // Room against the requests of the cycle before
-          assert (count + bank_prev + bank_rank < SX_XQ_DEPTH);
-          assert (level + queue_prev + queue_rank < SX_FQ_DEPTH);
+          assert (count + bank_prev + bank_rank < XQ_DEPTH);
+          assert (level + queue_prev + queue_rank < FQ_DEPTH);
 
           // Room against the pushes of the cycle before, as the queues take it
           assert (bank_slots_prev <= bank_prev);
           assert (queue_pushes_prev <= queue_prev);
-          assert (count + bank_slots_prev + bank_rank < SX_XQ_DEPTH);
-          assert (level + queue_pushes_prev + queue_admitted < SX_FQ_DEPTH);
+          assert (count + bank_slots_prev + bank_rank < XQ_DEPTH);
+          assert (level + queue_pushes_prev + queue_admitted < FQ_DEPTH);
         end
       end
     end

@@ -19,7 +19,7 @@ module sx_itr_fv #(
     input logic             syn_done,
     input logic             syn_done_set,
     input logic [32*32-1:0] syn_rd_data,
-    input logic [ 32*4-1:0] dat_fq_level,
+    input logic [ 32*5-1:0] dat_fq_level,
     input logic [      8:0] track_row,
     input logic [     31:0] track_delta
 );
@@ -33,18 +33,21 @@ module sx_itr_fv #(
   localparam PAY_W       = SX_SF_WORD_W + 8 + 1 + XQ_W;
   localparam READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
   localparam READ_STEPS  = 2 * ((ROWS / 2 + DEC_ENGINES - 1) / DEC_ENGINES);
-  localparam HALF        = READ_CYCLES + SX_HALF_DRAIN;
+  localparam ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam HALF_DRAIN  = {24'd0, SX_HALF_DRAIN_TABLE[8*ENG_INDEX+:8]};
+  localparam HALF        = READ_CYCLES + HALF_DRAIN;
   localparam HALF_LAST   = HALF - 1;
   localparam ST_HALF     = 2'd2;
   // Cycles from a read step to each valid stage of the correction pipeline
   localparam OFFER       = 19;
-  localparam DEPTH       = SX_XQ_DEPTH;
-  localparam ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
-  localparam PUSH_MAX    = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
+  // Queue sizes of the engine count, as sx_itr takes them
+  localparam DEPTH       = {24'd0, SX_XQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
+  localparam PUSH_MAX    = {24'd0, SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8]};
+  localparam FQ_DEPTH    = {24'd0, SX_FQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
   localparam XQ_APPLY    = 6;
   localparam FQ_APPLY    = SX_FLIP_LAT + 2;
   // Least time left at an offer for which no slack check can refuse
-  localparam SLACK_FREE  = FQ_APPLY + SX_FLIP_CYCLES * (SX_FQ_DEPTH - 1);
+  localparam SLACK_FREE  = FQ_APPLY + SX_FLIP_CYCLES * (FQ_DEPTH - 1);
   localparam TR_IDLE     = 2'd0;
   localparam TR_QUEUED   = 2'd1;
   localparam TR_DONE     = 2'd2;
@@ -132,7 +135,7 @@ module sx_itr_fv #(
     integer queue;
 
     for (queue = 0; queue < 32; queue = queue + 1) begin
-      assume (dat_fq_level[4*queue+:4] <= SX_FQ_DEPTH);
+      assume (dat_fq_level[5*queue+:5] <= FQ_DEPTH);
     end
   end
 

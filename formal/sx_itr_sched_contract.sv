@@ -22,7 +22,9 @@ module sx_itr_sched_contract #(
   // verilog_format: off
   localparam READ_CYCLES = (ROWS + DEC_ENGINES - 1) / DEC_ENGINES;
   localparam READ_STEPS  = 2 * ((ROWS / 2 + DEC_ENGINES - 1) / DEC_ENGINES);
-  localparam HALF        = READ_CYCLES + SX_HALF_DRAIN;
+  localparam ENG_INDEX   = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
+  localparam HALF_DRAIN  = {24'd0, SX_HALF_DRAIN_TABLE[8*ENG_INDEX+:8]};
+  localparam HALF        = READ_CYCLES + HALF_DRAIN;
   localparam HALF_LAST   = HALF - 1;
   localparam [1:0] ST_HALF = 2'd2;
   localparam [1:0] ST_SCAN = 2'd3;

@@ -1,6 +1,7 @@
 [tasks]
 prove prove_task
 lanes12 prove_task
+engines2 prove_task
 width41 prove_task
 cover
 
@@ -15,10 +16,11 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7
-cover: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7
+prove: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=10
+cover: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=10
+engines2: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G DEC_ENGINES=2 -G LANES=6
 lanes12: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=12
-width41: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=7 -G WIDTH=41
+width41: read_slang -D FORMAL -I. sx_itr_xq.v sx_itr_xq_contract.sv sx_itr_xq_fv.sv --top sx_itr_xq_fv -G LANES=10 -G WIDTH=41
 prep -top sx_itr_xq_fv
 memory_map
 opt -fast

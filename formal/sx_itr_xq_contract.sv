@@ -5,8 +5,8 @@
 module sx_itr_xq_contract #(
     parameter LANES     = 12,
     parameter WIDTH     = 41,
-    parameter DEPTH     = 16,
-    parameter PUSH_MAX  = 7,
+    parameter DEPTH     = 18,
+    parameter PUSH_MAX  = 10,
     parameter GUARANTEE = 1
 ) (
     input logic                   clk,
@@ -20,10 +20,14 @@ module sx_itr_xq_contract #(
     input logic [      WIDTH-1:0] track
 );
 
+  // Two pops during the lag of the room check keep two entries free, unless
+  // the FIFO was empty two cycles before and two cycles of pushes can pass
+  // DEPTH - 2 (2 * PUSH_MAX - 1 entries). Then one entry is left free.
   // verilog_format: off
-  localparam RANK_W  = 5;
-  localparam COUNT_W = 5;
-  localparam AHEAD_W = 6;
+  localparam RANK_W    = 5;
+  localparam COUNT_W   = 5;
+  localparam AHEAD_W   = 6;
+  localparam COUNT_MAX = (2 * PUSH_MAX - 1 <= DEPTH - 2) ? DEPTH - 2 : DEPTH - 1;
   localparam [1:0] TR_IDLE   = 2'd0;
   localparam [1:0] TR_QUEUED = 2'd1;
   localparam [1:0] TR_POPPED = 2'd2;
@@ -150,7 +154,7 @@ module sx_itr_xq_contract #(
   logic track_held;
   logic track_pop;
 
-  assign count_bound = xq_count <= DEPTH - 2;
+  assign count_bound = xq_count <= COUNT_MAX;
   assign count_step  = xq_count + (count_prev_q != 0) <= count_prev_q + slots_prev_q;
   assign track_held  = state_q != TR_QUEUED || ahead_q < xq_count;
   assign track_pop   = (xq_pop_valid && xq_pop_data == track) == due_q;

@@ -5,8 +5,8 @@
 module sx_itr_xq #(
     parameter LANES    = 12,
     parameter WIDTH    = 41,
-    parameter DEPTH    = 16,
-    parameter PUSH_MAX = 7
+    parameter DEPTH    = 18,
+    parameter PUSH_MAX = 10
 ) (
     input  wire                   clk,
     input  wire                   rst_n,

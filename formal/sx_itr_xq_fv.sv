@@ -5,8 +5,7 @@
 module sx_itr_xq_fv #(
     parameter DEC_ENGINES = 4,
     parameter LANES       = 12,
-    parameter WIDTH       = 3,
-    parameter DEPTH       = 16
+    parameter WIDTH       = 3
 ) (
     input logic                   clk,
     input logic [      LANES-1:0] xq_push,
@@ -19,10 +18,12 @@ module sx_itr_xq_fv #(
   `include "sx_geom.vh"
   `include "sx_params.vh"
 
-  // Write slots of the engine count, as sx_itr takes them
+  // Depth and write slots of the engine count, as sx_itr takes them
   // verilog_format: off
   localparam ENG_INDEX = (DEC_ENGINES < 1) ? 0 : (DEC_ENGINES > 8) ? 7 : DEC_ENGINES - 1;
-  localparam PUSH_MAX  = SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8];
+  localparam DEPTH     = {24'd0, SX_XQ_DEPTH_TABLE[8*ENG_INDEX+:8]};
+  localparam PUSH_MAX  = {24'd0, SX_XQ_PUSH_TABLE[8*ENG_INDEX+:8]};
+  localparam COUNT_MAX = (2 * PUSH_MAX - 1 <= DEPTH - 2) ? DEPTH - 2 : DEPTH - 1;
   localparam RANK_W    = 5;
   localparam COUNT_W   = 5;
   localparam AHEAD_W   = 6;
@@ -241,13 +242,14 @@ module sx_itr_xq_fv #(
   end
 
   // Reachability of the tracked pops behind a full queue, every write slot
-  // in one cycle and the last place behind a reserve
+  // in one cycle, the last place behind a reserve and the count bound
   always @* begin
     if (rst_n) begin
       c_slots_full : cover (u_dut.slot_used == PUSH_MAX);
       c_reserve_edge : cover (reserve_edge);
       c_b_after_a : cover (pop_b && b_after_a_q && state_a_q == TR_POPPED);
       c_full : cover (xq_count == DEPTH - 2 && state_a_q == TR_QUEUED && ahead_a_q == DEPTH - 3);
+      c_count_max : cover (xq_count == COUNT_MAX);
     end
   end
 

@@ -12,8 +12,10 @@ export TMPDIR=/tmp
 # Proof table: sby file and task. Every task must end in PASS.
 proofs=(
   "sx_itr_xq prove"
+  "sx_itr_xq engines2"
   "sx_itr_xq cover"
   "sx_dat_fq prove"
+  "sx_dat_fq engines2"
   "sx_dat_fq cover"
   "sx_itr_adm prove"
   "sx_itr_adm cover"
@@ -116,15 +118,36 @@ prove() {
   echo "${status} $(($(date +%s) - start))" > "${dir}.result"
 }
 
-# The longest proofs start first
+# The longest proofs start first, in order of their time
+longest=(
+  "sx_dat_fq prove"
+  "sx_itr_adm prove"
+  "sx_itr_xq prove"
+  "sx_dat_fq engines2"
+  "sx_itr cross"
+  "sx_itr own"
+)
+
+is_listed() {
+  local entry
+  local wanted=$1
+  shift
+  for entry in "$@"; do
+    [[ "${entry}" == "${wanted}" ]] && return 0
+  done
+  return 1
+}
+
 launch=()
+for entry in "${longest[@]}"; do
+  if is_listed "${entry}" "${proofs[@]}"; then
+    launch+=("${entry}")
+  fi
+done
 for entry in "${proofs[@]}"; do
-  case "${entry}" in
-    "sx_dat_fq prove" | "sx_itr_adm prove" | "sx_itr own" | "sx_itr cross" | "sx_rxc prove")
-      launch=("${entry}" "${launch[@]}")
-      ;;
-    *) launch+=("${entry}") ;;
-  esac
+  if ! is_listed "${entry}" "${longest[@]}"; then
+    launch+=("${entry}")
+  fi
 done
 
 for entry in "${launch[@]}"; do
