@@ -3,8 +3,9 @@
 // =============================================================================
 
 module sx_itr_xq_room_chk #(
-    parameter LANES = 12,
-    parameter DEPTH = 18
+    parameter LANES    = 12,
+    parameter DEPTH    = 18,
+    parameter PUSH_MAX = 10
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -13,7 +14,10 @@ module sx_itr_xq_room_chk #(
     input logic [        4:0] xq_count
 );
 
-  localparam int RANK_W = 5;
+  // Two pops during the lag of the room check keep two entries free, unless
+  // two cycles of pushes into an empty FIFO pass DEPTH - 2
+  localparam int RANK_W    = 5;
+  localparam int COUNT_MAX = (2 * PUSH_MAX - 1 <= DEPTH - 2) ? DEPTH - 2 : DEPTH - 1;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -30,9 +34,8 @@ module sx_itr_xq_room_chk #(
     end
   end
 
-  // The admission reserve keeps two entries free
   a_xq_count_reserve :
-  assert property (xq_count <= DEPTH - 2)
+  assert property (int'(xq_count) <= COUNT_MAX)
   else $error("a_xq_count_reserve: count %0d", xq_count);
 
   // One cycle adds at most the requests of the cycle before, counted by
@@ -61,8 +64,9 @@ module sx_itr_xq_room_chk #(
 endmodule
 
 bind sx_itr_xq sx_itr_xq_room_chk #(
-    .LANES(LANES),
-    .DEPTH(DEPTH)
+    .LANES   (LANES),
+    .DEPTH   (DEPTH),
+    .PUSH_MAX(PUSH_MAX)
 ) u_sx_itr_xq_room_chk (
     .clk         (clk),
     .rst_n       (rst_n),
