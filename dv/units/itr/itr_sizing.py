@@ -7,6 +7,7 @@ import argparse
 import math
 import multiprocessing
 import os
+import re
 import time
 
 import numpy as np
@@ -26,12 +27,17 @@ RANK_LAT      = 19
 FLIP_CYCLES   = 2
 XQ_LAND_LAT   = 6
 FQ_LAND_LAT   = 6
-TARGET        = 1e-6
+TARGET        = 5e-11
 HIST_SIZE     = 64
 FIT_MIN_COUNT = 10
 FIT_BINS      = 5
 ANCHOR_COUNT  = 50
 CHUNK         = 4000
+
+PARAMS_PATH   = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..",
+                             "rtl", "include", "sx_params.vh")
+SIZE_TABLES   = {"push": "SX_XQ_PUSH_TABLE", "xq": "SX_XQ_DEPTH_TABLE",
+                 "fq": "SX_FQ_DEPTH_TABLE", "drain": "SX_HALF_DRAIN_TABLE"}
 
 # Columns of a correction record
 COL_SUPERFRAME, COL_HALF, COL_ROW, COL_SLOT, COL_BANK, COL_QUEUE = range(6)
@@ -43,9 +49,57 @@ def read_steps(engines):
     return 2 * -(-BLOCK_ROWS // engines)
 
 
-def offer_left(engines):
-    half = -(-ref.ROWS // engines) + ref.HALF_DRAIN
+def offer_left(engines, drain):
+    half = -(-ref.ROWS // engines) + drain
     return half - (read_steps(engines) - 1) - RANK_LAT
+
+
+# =============================================================================
+# Sizes by DEC_ENGINES
+# =============================================================================
+
+
+def param_tables(path=PARAMS_PATH):
+    """Per-engine-count tables of sx_params.vh, byte k - 1 holding DEC_ENGINES k."""
+    with open(path) as file:
+        text = file.read()
+    tables = {}
+    for key, name in SIZE_TABLES.items():
+        match = re.search(r"localparam\s*\[63:0\]\s*" + name + r"\s*=\s*\{([^}]*)\}", text)
+        if match is None:
+            raise SystemExit(f"{name} not found in {path}")
+        values = [int(v) for v in re.findall(r"8'd(\d+)", match.group(1))]
+        if len(values) != 8:
+            raise SystemExit(f"{name} in {path} has {len(values)} bytes, not 8")
+        tables[key] = {engines: values[8 - engines] for engines in range(1, 9)}
+    return tables
+
+
+def engine_values(option, engine_list, table):
+    """An option given as one value or one per engine count, else the table."""
+    if not option:
+        return {engines: table[engines] for engines in engine_list}
+    values = [int(v) for v in option.split(",")]
+    if len(values) == 1:
+        return {engines: values[0] for engines in engine_list}
+    if len(values) != len(engine_list):
+        raise SystemExit(f"{option}: {len(values)} values for {len(engine_list)} engine counts")
+    return dict(zip(engine_list, values))
+
+
+def add_size_options(parser):
+    for name, what in (("xq", "bank FIFO depth"), ("fq", "flip queue depth"),
+                       ("xq-push", "bank FIFO write slots"), ("drain", "half-iteration drain")):
+        parser.add_argument(f"--{name}", default="",
+                            help=f"{what}, one value or one per engine count; "
+                                 "the sx_params.vh table when empty")
+
+
+def sizes_from(args, engine_list):
+    tables = param_tables()
+    return {key: engine_values(getattr(args, key.replace("push", "xq_push")), engine_list,
+                               tables[key])
+            for key in ("xq", "fq", "push", "drain")}
 
 
 def max_halves(engines):
@@ -143,6 +197,8 @@ def run_batches(bank_in, queue_in, first, rule, xq_depth, xq_push, fq_depth, fq_
         "failed": np.zeros(len(CHECKS), dtype=np.int64),
         "xq_hist": np.zeros(HIST_SIZE, dtype=np.int64),
         "fq_hist": np.zeros(HIST_SIZE, dtype=np.int64),
+        "xq_hist_later": np.zeros(HIST_SIZE, dtype=np.int64),
+        "fq_hist_later": np.zeros(HIST_SIZE, dtype=np.int64),
         "bank_load": np.zeros(lanes + 1, dtype=np.int64),
         "peak": np.zeros(2, dtype=np.int64),
         "overflow": np.zeros(2, dtype=np.int64),
@@ -193,6 +249,11 @@ def run_batches(bank_in, queue_in, first, rule, xq_depth, xq_push, fq_depth, fq_
                                          minlength=HIST_SIZE)
         result["fq_hist"] += np.bincount(np.minimum(fq_pos[valid], HIST_SIZE - 1),
                                          minlength=HIST_SIZE)
+        later = valid & ~first[:, None]
+        result["xq_hist_later"] += np.bincount(np.minimum(xq_pos[later], HIST_SIZE - 1),
+                                               minlength=HIST_SIZE)
+        result["fq_hist_later"] += np.bincount(np.minimum(fq_pos[later], HIST_SIZE - 1),
+                                               minlength=HIST_SIZE)
         if t < steps:
             result["bank_load"] += np.bincount(bank_req[first].ravel(), minlength=lanes + 1)
         bank_prev = bank_req
@@ -314,14 +375,18 @@ def resample(corrections, superframes, engines, draws, seed, jobs, xq_depth, xq_
     tasks = [(engines, [seed, engines, index], min(CHUNK, draws - start), xq_depth, xq_push,
               fq_depth) for index, start in enumerate(range(0, draws, CHUNK))]
     total = {}
+    chunks = {"xq_chunks": [], "fq_chunks": []}
     with multiprocessing.get_context("fork").Pool(jobs) as pool:
         for result in pool.imap_unordered(resample_task, tasks):
+            chunks["xq_chunks"].append(result["xq_hist"])
+            chunks["fq_chunks"].append(result["fq_hist"])
             for key, value in result.items():
                 if key == "peak":
                     total[key] = np.maximum(total.get(key, 0), value)
                 else:
                     total[key] = total.get(key, 0) + value
     del STREAMS["pool"]
+    total.update({key: np.array(value) for key, value in chunks.items()})
     return total
 
 
@@ -457,8 +522,8 @@ def recommend(port, xq_room, fq_room, push, xq_depth, fq_depth):
 # =============================================================================
 
 
-def print_hist(title, hists, superframes, depth):
-    print(f"\n{title}, offers per superframe by value (the check refuses at {depth} and above)")
+def print_hist(title, hists, superframes):
+    print(f"\n{title}, offers per superframe by value")
     top = max(int(np.nonzero(h)[0].max(initial=0)) for h in hists.values())
     print("value " + "".join(f"{'E=' + str(e):>11}" for e in hists))
     for value in range(top + 1):
@@ -473,26 +538,26 @@ def main():
     parser.add_argument("--ber", type=float, default=1e-3)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--engines", default="2,3,4,5,6,7,8")
-    parser.add_argument("--xq", default="16", help="bank FIFO depth")
-    parser.add_argument("--fq", default="15", help="flip queue depth")
-    parser.add_argument("--xq-push", default="",
-                        help="bank FIFO write slots, one value or one per engine count; "
-                             "the analytic choice when empty")
+    add_size_options(parser)
+    parser.add_argument("--analytic-push", action="store_true",
+                        help="write slots from the Poisson tail of the streams instead")
     parser.add_argument("--fixed", action="store_true",
                         help="also run fixed reserves of 6 bank and 5 flip queue pushes, "
                              "with a flip queue push limit of 5")
-    parser.add_argument("--cache", default="build/itr/sizing")
+    parser.add_argument("--cache", default="build/itr_sizing")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--hist", action="store_true")
     parser.add_argument("--draws", type=int, default=0,
                         help="first half-iterations drawn row by row from the cached "
                              "superframes, per engine count")
+    parser.add_argument("--draws-only", action="store_true",
+                        help="skip the runs of the decoded streams")
     parser.add_argument("--draw-seed", type=int, default=None,
                         help="seed of the drawn rows, the stream seed when not given")
     args = parser.parse_args()
     engine_list = [int(v) for v in args.engines.split(",")]
-    xq_depth = int(args.xq)
-    fq_depth = int(args.fq)
+    sizes = sizes_from(args, engine_list)
+    xq_depth, fq_depth, push, drain = sizes["xq"], sizes["fq"], sizes["push"], sizes["drain"]
     started = time.time()
 
     # Streams
@@ -507,32 +572,39 @@ def main():
         if mean:
             print(f"  half {half}: {mean:.4f} corrections per row read, rows with 1/2/3: "
                   + "/".join(f"{p:.4f}" for p in fractions[half][1:]))
+    if args.analytic_push:
+        push = {engines: choose_push(fractions, engines, "poisson") for engines in engine_list}
+    print("\nSizes (DEC_ENGINES: XQ_PUSH_MAX/SX_XQ_DEPTH/SX_FQ_DEPTH/drain/OFFER_LEFT): "
+          + ", ".join(f"{e}: {push[e]}/{xq_depth[e]}/{fq_depth[e]}/{drain[e]}/"
+                      f"{offer_left(e, drain[e])}" for e in engine_list))
+    status = 0
+    if not args.draws_only:
+        status = run_streams(args, engine_list, corrections, fractions, sizes)
+    if args.draws:
+        status = max(status, run_draws(args, engine_list, corrections, sizes))
+    print(f"\nrun time {time.time() - started:.0f} s")
+    return status
 
-    # Write slots
-    push = {}
-    for engines in engine_list:
-        if args.xq_push:
-            values = [int(v) for v in args.xq_push.split(",")]
-            push[engines] = values[0] if len(values) == 1 else values[engine_list.index(engines)]
-        else:
-            push[engines] = choose_push(fractions, engines, "poisson")
+
+def run_streams(args, engine_list, corrections, fractions, sizes):
+    xq_depth, fq_depth, push, drain = sizes["xq"], sizes["fq"], sizes["push"], sizes["drain"]
 
     # Runs
     tasks = []
     for engines in engine_list:
-        tasks.append((args.superframes, engines, "requests", xq_depth, push[engines],
-                      fq_depth, 0))
+        tasks.append((args.superframes, engines, "requests", xq_depth[engines], push[engines],
+                      fq_depth[engines], 0))
         if args.fixed:
             tasks.append((args.superframes, engines, "fixed", 16, 6, 15, 5))
     STREAMS["corrections"] = corrections
     with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
         results = pool.map(simulate_task, tasks, chunksize=1)
+    del STREAMS["corrections"]
     reserve = {task[1]: result for task, result in zip(tasks, results) if task[2] == "requests"}
     fixed = {task[1]: result for task, result in zip(tasks, results) if task[2] == "fixed"}
 
     # Per engine count
-    print(f"\nReserve of the previous cycle's requests, bank FIFO depth {xq_depth}, "
-          f"flip queue depth {fq_depth}")
+    print("\nReserve of the previous cycle's requests")
     for engines in engine_list:
         result = reserve[engines]
         line = (f"DEC_ENGINES {engines}: {result['corrections']} corrections, "
@@ -542,9 +614,9 @@ def main():
             line += (f" (fixed reserves {fixed[engines]['refused']} in "
                      f"{fixed[engines]['superframes']} superframes)")
         print(line)
-        print(f"  peak bank FIFO {result['peak'][0]} of {xq_depth}, peak flip queue level "
-              f"{result['peak'][1]} of {fq_depth}, overflows {result['overflow'][0]}/"
-              f"{result['overflow'][1]}")
+        print(f"  peak bank FIFO {result['peak'][0]} of {xq_depth[engines]}, peak flip queue "
+              f"level {result['peak'][1]} of {fq_depth[engines]}, overflows "
+              f"{result['overflow'][0]}/{result['overflow'][1]}")
         print("  failed checks: " + ", ".join(f"{name} {n}" for name, n in
                                                zip(CHECKS, result["failed"])))
         if engines in fixed:
@@ -555,6 +627,17 @@ def main():
         halves = ", ".join(f"{h}: {n}" for h, n in enumerate(result["per_half"]) if n)
         if halves:
             print(f"  refused by half-iteration {halves}")
+        for name, whole, later, depth in (
+                ("bank FIFO", result["xq_hist"], result["xq_hist_later"], xq_depth[engines]),
+                ("flip queue", result["fq_hist"], result["fq_hist_later"], fq_depth[engines])):
+            whole_above = np.cumsum(whole[::-1])[::-1]
+            later_above = np.cumsum(later[::-1])[::-1]
+            top = int(np.nonzero(whole)[0].max(initial=0))
+            print(f"  {name} positions at or above, all halves/later halves: " + ", ".join(
+                f"{value}: {whole_above[value]}/{later_above[value]}"
+                for value in range(max(0, top - 5), top + 1))
+                + f", top of later halves {int(np.nonzero(later)[0].max(initial=0))}"
+                + f" (refused at {depth})")
 
     # Requests per bank and read step against Poisson
     print("\nRequests to one bank in one read step of the first half-iteration, "
@@ -577,7 +660,7 @@ def main():
                          f"{expect['compound'][n]:.3g}")
         print(f"  E={engines}: " + ", ".join(cells))
 
-    # Analytic table
+    # Geometric tails
     print(f"\nExpected refusals per superframe (target below {TARGET:g}); room checks "
           "extended from the anchor value with the larger of the fitted and the analytic ratio")
     print("DEC_ENGINES  OFFER_LEFT  XQ_PUSH_MAX  port Poisson  port compound  analytic  "
@@ -588,12 +671,14 @@ def main():
         mean = engines * float(np.dot(np.arange(SLOTS + 1), fractions[0])) / BANKS
         analytic = decay_ratio(mean)
         port = port_refusals(fractions, engines, push[engines], "poisson")
-        row = (f"{engines:11d} {offer_left(engines):11d} {push[engines]:12d} {port:13.1e} "
+        row = (f"{engines:11d} {offer_left(engines, drain[engines]):11d} {push[engines]:12d} "
+               f"{port:13.1e} "
                f"{port_refusals(fractions, engines, push[engines], 'compound'):14.1e} "
                f"{analytic:9.3f}")
         total = port
         tails = []
-        for hist, depth in ((result["xq_hist"], xq_depth), (result["fq_hist"], fq_depth)):
+        for hist, depth in ((result["xq_hist"], xq_depth[engines]),
+                            (result["fq_hist"], fq_depth[engines])):
             tail = geometric_tail(hist, args.superframes, depth, analytic)
             tails.append(tail)
             if tail is None:
@@ -604,58 +689,34 @@ def main():
             total += tail["estimate"]
         print(row + f" {total:6.1e}")
         if None not in tails:
-            sizes, total = recommend(
+            found, total = recommend(
                 lambda k, e=engines: port_refusals(fractions, e, k, "poisson"),
-                tails[0]["at"], tails[1]["at"], push[engines], xq_depth, fq_depth)
-            advice[engines] = (sizes, total)
+                tails[0]["at"], tails[1]["at"], push[engines], xq_depth[engines],
+                fq_depth[engines])
+            advice[engines] = (found, total)
 
     print(f"\nSmallest sizes with every refusal term summed below {TARGET:g} per superframe")
     print("DEC_ENGINES  XQ_PUSH_MAX  SX_XQ_DEPTH  SX_FQ_DEPTH  refusals  XQ depth allowed  "
           "FQ depth allowed")
-    for engines, (sizes, total) in advice.items():
-        if sizes is None:
+    for engines, (found, total) in advice.items():
+        if found is None:
             print(f"{engines:11d}  none found")
             continue
-        print(f"{engines:11d} {sizes[0]:12d} {sizes[1]:12d} {sizes[2]:12d} {total:9.1e} "
-              f"{offer_left(engines) - XQ_LAND_LAT + 1:17d} "
-              f"{(offer_left(engines) - FQ_LAND_LAT) // FLIP_CYCLES + 1:16d}")
+        left = offer_left(engines, drain[engines])
+        print(f"{engines:11d} {found[0]:12d} {found[1]:12d} {found[2]:12d} {total:9.1e} "
+              f"{left - XQ_LAND_LAT + 1:17d} {(left - FQ_LAND_LAT) // FLIP_CYCLES + 1:16d}")
     print("\nPort refusals per superframe by XQ_PUSH_MAX (Poisson / compound)")
     for engines in engine_list:
         print(f"  E={engines}: " + ", ".join(
             f"{k}: {port_refusals(fractions, engines, k, 'poisson'):.1e}/"
             f"{port_refusals(fractions, engines, k, 'compound'):.1e}"
-            for k in range(4, min(11, SLOTS * engines + 1))))
+            for k in range(4, min(13, SLOTS * engines + 1))))
 
     if args.hist:
         print_hist("Bank FIFO position C + pb + rb",
-                   {e: reserve[e]["xq_hist"] for e in engine_list}, args.superframes, xq_depth)
+                   {e: reserve[e]["xq_hist"] for e in engine_list}, args.superframes)
         print_hist("Flip queue position L + pq + rq",
-                   {e: reserve[e]["fq_hist"] for e in engine_list}, args.superframes, fq_depth)
-    if args.draws:
-        print(f"\n{args.draws} first half-iterations drawn row by row from the "
-              f"{args.superframes} superframes, reserve of requests, offers at or above each "
-              "value per superframe")
-        for engines in engine_list:
-            draw_seed = args.seed if args.draw_seed is None else args.draw_seed
-            result = resample(corrections, args.superframes, engines, args.draws, draw_seed,
-                              args.jobs, xq_depth, push[engines], fq_depth)
-            print(f"DEC_ENGINES {engines}: XQ_PUSH_MAX {push[engines]}, refused "
-                  f"{result['refused']} in {result['refused_superframes']} draws, peak bank "
-                  f"FIFO {result['peak'][0]}, peak flip queue level {result['peak'][1]}")
-            print("  failed checks: " + ", ".join(f"{name} {n}" for name, n in
-                                                   zip(CHECKS, result["failed"])))
-            for name, hist in (("bank FIFO position", result["xq_hist"]),
-                               ("flip queue position", result["fq_hist"])):
-                above = np.cumsum(hist[::-1])[::-1]
-                top = int(np.nonzero(hist)[0].max(initial=0))
-                print(f"  {name}: " + ", ".join(
-                    f"{value}: {above[value]} ({above[value] / args.draws:.1e})"
-                    for value in range(max(0, top - 7), top + 1)))
-            overflows = int(result["overflow"].sum())
-            if overflows:
-                print(f"FAIL: {overflows} queue cycles above depth in the drawn half-iterations")
-                return 1
-    print(f"\nrun time {time.time() - started:.0f} s")
+                   {e: reserve[e]["fq_hist"] for e in engine_list}, args.superframes)
 
     # A queue above its depth means the rule admitted more than the queue holds
     overflows = sum(int(result["overflow"].sum()) for result in reserve.values())
@@ -663,6 +724,51 @@ def main():
         print(f"FAIL: {overflows} queue cycles above depth with the reserve of requests")
         return 1
     return 0
+
+
+def draw_path(cache, engines, draws, seed, xq_depth, xq_push, fq_depth):
+    name = f"draws_e{engines}_x{xq_depth}_p{xq_push}_f{fq_depth}_n{draws}_s{seed}.npz"
+    return os.path.join(cache, name)
+
+
+def run_draws(args, engine_list, corrections, sizes):
+    xq_depth, fq_depth, push = sizes["xq"], sizes["fq"], sizes["push"]
+    draw_seed = args.seed if args.draw_seed is None else args.draw_seed
+    print(f"\n{args.draws} first half-iterations drawn row by row from the "
+          f"{args.superframes} superframes, reserve of requests, offers at or above each "
+          "value (count and per draw)")
+    status = 0
+    for engines in engine_list:
+        begun = time.time()
+        result = resample(corrections, args.superframes, engines, args.draws, draw_seed,
+                          args.jobs, xq_depth[engines], push[engines], fq_depth[engines])
+        print(f"DEC_ENGINES {engines}: XQ_PUSH_MAX {push[engines]}, SX_XQ_DEPTH "
+              f"{xq_depth[engines]}, SX_FQ_DEPTH {fq_depth[engines]}, refused "
+              f"{result['refused']} in {result['refused_superframes']} draws, peak bank "
+              f"FIFO {result['peak'][0]}, peak flip queue level {result['peak'][1]}, "
+              f"{time.time() - begun:.0f} s")
+        print("  failed checks: " + ", ".join(f"{name} {n}" for name, n in
+                                               zip(CHECKS, result["failed"])))
+        for name, hist in (("bank FIFO position", result["xq_hist"]),
+                           ("flip queue position", result["fq_hist"])):
+            above = np.cumsum(hist[::-1])[::-1]
+            top = int(np.nonzero(hist)[0].max(initial=0))
+            print(f"  {name}: " + ", ".join(
+                f"{value}: {above[value]} ({above[value] / args.draws:.1e})"
+                for value in range(max(0, top - 9), top + 1)))
+        np.savez(draw_path(args.cache, engines, args.draws, draw_seed, xq_depth[engines],
+                           push[engines], fq_depth[engines]),
+                 xq_hist=result["xq_hist"], fq_hist=result["fq_hist"],
+                 xq_chunks=result["xq_chunks"], fq_chunks=result["fq_chunks"],
+                 chunk=CHUNK,
+                 failed=result["failed"], refused=result["refused"],
+                 refused_superframes=result["refused_superframes"], draws=args.draws,
+                 superframes=args.superframes, ber=args.ber, seed=args.seed)
+        overflows = int(result["overflow"].sum())
+        if overflows:
+            print(f"FAIL: {overflows} queue cycles above depth in the drawn half-iterations")
+            status = 1
+    return status
 
 
 if __name__ == "__main__":
