@@ -15,8 +15,11 @@ interface (sx_lif_top) was reviewed before its RTL, and its findings are
 rows LI1 to LI5. Rows LI6 and LI7 are faults found in its RTL. Row P1 was
 found by a formal proof. Row Q1 was found by a long BER run at DEC_ENGINES
 8, and its new admission rule was reviewed before it was built into the
-checkers and proofs, with findings Q2 to Q4. Each finding below gives the failing case, its
-severity, the fix and the test or run that covers it. A test named here is a make target or a
+checkers and proofs, with findings Q2 to Q4. Row Q5 was found by the sizing
+model and confirmed in the RTL, and the queue sizes and drain that mend it
+were reviewed before they were laid out, with findings Q6 to Q8. Each
+finding below gives the failing case, its severity, the fix and the test
+or run that covers it. A test named here is a make target or a
 test within one.
 
 .. list-table:: Review findings
@@ -441,3 +444,52 @@ test within one.
        reserve stays an upper bound.
      - ``test-itr`` (the admission bench case with a reserve made of
        refused requests).
+   * - Q5
+     - BER 1e-3: superframes that the sizing model refuses in their first
+       half-iteration are refused by the RTL too. At DEC_ENGINES 4 eight
+       corrections of one read step cross into one bank and the eighth
+       fails the 7 write slots. At DEC_ENGINES 8 about 30 corrections
+       reach one flip queue or one bank FIFO within a few tens of read
+       cycles and fail the room checks at depths 15 and 16. With one
+       half-iteration left each refusal leaves a wrong bit.
+     - serious
+     - Write slots, both depths and the half-iteration drain are set per
+       DEC_ENGINES (microarchitecture, section 7), so that the expected
+       refusals of the first half-iteration stay below 5e-11 per
+       superframe at every DEC_ENGINES. The drain grows at DEC_ENGINES 6
+       to 8 so that the larger flip queues still land in time.
+     - ``tb-top-refuse-a`` to ``-e`` and their ``-half`` twins (all ten
+       failed on the earlier sizes), ``sizing-itr-bound``,
+       ``sizing-itr-tail``.
+   * - Q6
+     - ITERATIONS 6, DEC_ENGINES 8, a late superframe with L = 1,660: a
+       drain of 76 gives 12 half-iterations of 140 cycles and no room for
+       the scan, while the unit reference, the elaboration sweep and the
+       legal-pair script still took a drain of 64 and expected the scan.
+       No test ran a late superframe at DEC_ENGINES 8.
+     - serious
+     - The model, the unit reference and both scripts read the drain per
+       DEC_ENGINES, and every top test checks that the model's SX_HALF
+       equals the RTL's.
+     - ``test-itr`` (late scenario at ITERATIONS 6, DEC_ENGINES 8),
+       ``make params``, ``elab-itr``.
+   * - Q7
+     - With the first drain values the landing bound of the flip queue
+       equalled ITR_OFFER_LEFT at DEC_ENGINES 6 to 8 (48, 50 and 56
+       cycles). One more engine pipeline stage would then reject every
+       pair at those DEC_ENGINES, and at ITERATIONS 6 and DEC_ENGINES 6 no
+       more drain fits the budget.
+     - minor
+     - The flip queue at DEC_ENGINES 6 holds 21 entries, and the drain is
+       70 at DEC_ENGINES 7 and 76 at 8, which leaves at least one cycle of
+       margin at every DEC_ENGINES (microarchitecture, section 7.2).
+     - elaboration check of sx_itr, ``make params``.
+   * - Q8
+     - At 214,000 superframes a second, 5e-11 refusals per superframe is
+       0.93 expected refusals a day, so the limit alone does not make a
+       refusal in a day unlikely.
+     - minor
+     - None to the limit, which is the specification's. The computed
+       figure at the chosen sizes is at most 1.2e-12 per superframe, 0.02
+       a day, at every DEC_ENGINES.
+     - ``sizing-itr-bound``.

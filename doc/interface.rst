@@ -25,8 +25,9 @@ DEC_ENGINES   4        2 to 8  syndrome words decoded per cycle
 ============  =======  ======  ====================================================
 
 A pair is legal when 2·ITERATIONS·SX_HALF + SX_SCAN_CYCLES ≤ 1,880 cycles,
-with SX_HALF = ⌈512/DEC_ENGINES⌉ + 64 and SX_SCAN_CYCLES = 48. An illegal
-pair stops elaboration. The legal pairs are given in the README.
+with SX_HALF = ⌈512/DEC_ENGINES⌉ + SX_HALF_DRAIN and SX_SCAN_CYCLES = 48.
+SX_HALF_DRAIN is 64 at DEC_ENGINES 2 to 5, 66 at 6, 70 at 7 and 76 at 8.
+An illegal pair stops elaboration. The legal pairs are given in the README.
 
 3 Ports
 =======
@@ -218,9 +219,8 @@ Every decoded superframe runs the schedule of the code definition. A
 correction that would not complete before its half-iteration deadline, or
 that finds its queue full, is refused and counted in CNT_DROPPED. It then
 touches neither the data nor the syndromes. Which corrections are refused
-is not specified, except that at a random BER of 1e-3 or less the expected
-refusals are below 1e-6 a superframe for DEC_ENGINES 2 to 7 and below 1e-5
-for DEC_ENGINES 8.
+is not specified, except that at a random BER of 1e-3 or less none is
+expected in a day of line-rate traffic (below 5e-11 a superframe).
 Half-iterations and a final scan that would not end before the read-out
 deadline of their superframe are skipped and counted in CNT_SKIPPED, as
 section 5.4 states. With RX_BYPASS captured at a superframe start, that

@@ -224,53 +224,79 @@ correction are written back. A correction that its bank FIFO accepts and
 its flip queue refuses leaves an empty FIFO slot, which is popped without an
 update.
 
-The queue sizes are given in the following table. The admission rule
-of section 7.2 was run in the sizing model (``make -f dv/units/itr/itr.mk
-sizing-itr``, 20,000 superframes at BER 1e-3, 10,496,174 corrections, about
-6 minutes) for every DEC_ENGINES from 2 to 8. It refused none, with peak
-occupancies of 6 to 11 of 16 in the bank FIFOs and 6 to 12 of 15 in the
-flip queues. The rule of the earlier tree, with fixed reserves and a push
-limit of 5 on a flip queue, refused corrections on the same superframes in
-4 (DEC_ENGINES 4) to 201 (DEC_ENGINES 8) of them.
+The write slots, both queue depths and the drain of a half-iteration are
+taken by DEC_ENGINES from the tables of ``sx_params.vh`` and are given in
+the following table. The drain grows at DEC_ENGINES 6 to 8, where the read
+steps are shortest, so that a flip admitted at the last place of a full
+queue still lands inside its half-iteration (section 7.2). At DEC_ENGINES 2
+and 3 the write slots equal the lanes, and the slot check never refuses.
 
-=================  ==========  ==============================================
-Constant           Value       Meaning
-=================  ==========  ==============================================
-SX_XQ_DEPTH        16          entries of each cross-bank FIFO
-SX_XQ_PUSH_TABLE   6 to 9      write slots of a bank FIFO (XQ_PUSH_MAX) by
-                               DEC_ENGINES
-SX_FQ_DEPTH        15          entries of each flip queue
-=================  ==========  ==============================================
+===========  ===========  ========  ========  =============  =======
+DEC_ENGINES  XQ_PUSH_MAX  XQ depth  FQ depth  SX_HALF_DRAIN  SX_HALF
+===========  ===========  ========  ========  =============  =======
+2            6            16        16        64             320
+3            9            17        17        64             235
+4            10           18        20        64             192
+5            11           21        20        64             167
+6            11           22        21        66             152
+7            12           24        23        70             144
+8            12           27        26        76             140
+===========  ===========  ========  ========  =============  =======
 
-The write slots are set so that the expected refusals from the slot limit
-stay below 1e-6 per superframe at BER 1e-3, from the measured number of
-corrections per bank and read step and its Poisson tail. The room checks
-are estimated by extending the measured occupancy tails geometrically,
-which is an upper bound. Both columns of the following table are expected
-refusals per superframe at BER 1e-3 from these estimates.
+The sizes follow from the first half-iteration. At BER 1e-3 it offers 0.94
+corrections per row read and the second 0.09, and no later one refused in
+the sizing model. Its rows are independent on a binary symmetric channel,
+and the corrections of a row depend on the errors of that row only. Rows
+of up to three errors are corrected exactly, and rows of four or more
+miscorrect at the rate measured with the decoder of the unit reference
+(about 4.2 %, nearly always in three positions). ``make -f
+dv/units/itr/itr.mk sizing-itr-bound`` follows each bank FIFO and flip
+queue alone over the cycle state of the admission rule, with arrivals from
+these row distributions and miscorrected positions spread over the row.
+Up to the first refusal of a superframe every queue holds what its copy
+alone holds, so the summed chance of a refusal of the copies bounds the
+chance that a superframe refuses any correction. The results at BER 1e-3
+are listed below, as expected refusals per superframe.
 
-===========  ============  ===================  ===================
-DEC_ENGINES  XQ_PUSH_MAX   Slot limit           Room checks
-===========  ============  ===================  ===================
-2            6             below 1e-11          below 1e-11
-3            7             5.4e-8               7.3e-11
-4            7             3.8e-7               7.8e-10
-5            8             5.6e-8               9.0e-9
-6            8             2.3e-7               8.1e-8
-7            9             3.1e-8               6.3e-7
-8            9             9.8e-8               9.5e-6
-===========  ============  ===================  ===================
+===========  ===========  =======  =======  =======  ==================
+DEC_ENGINES  Write slots  XQ room  FQ room  Sum      Chance of refusal
+===========  ===========  =======  =======  =======  ==================
+2            0            7.8e-20  8.4e-20  1.6e-19  1.5e-19
+3            0            4.6e-17  4.1e-17  8.7e-17  7.6e-17
+4            4.0e-14      3.0e-15  1.6e-17  4.3e-14  4.3e-14
+5            2.0e-14      1.1e-15  7.0e-15  2.8e-14  2.7e-14
+6            4.4e-13      3.5e-14  1.5e-13  6.3e-13  5.9e-13
+7            7.9e-14      1.6e-13  4.3e-13  6.8e-13  5.3e-13
+8            6.5e-13      2.3e-13  2.8e-13  1.2e-12  9.9e-13
+===========  ===========  =======  =======  =======  ==================
 
-At DEC_ENGINES 7 and 8 the room checks were also run directly on first
-half-iterations drawn row by row from the decoded superframes, whose rows
-are independent (``make -f dv/units/itr/itr.mk sizing-itr-tail`` runs
-8,000,000 of them at DEC_ENGINES 8 in about 35 minutes). No room check
-refused at DEC_ENGINES 7 in 4,000,000 of them. DEC_ENGINES 8 refused 68
-corrections in 16,000,000, which is 4.3e-6 per superframe and above 1e-6.
-Depths of 17 for both queues would bring it to about 3e-7, and the landing
-bound allows them, but a flip queue of more than 15 entries needs a level
-wider than the 4 bits of dat_fq_level and wider slot and rank fields in
-sx_dat.
+Every figure is below the 5e-11 of the specification, and the target fails
+the run if any is not. At BER 5e-4 the sum is at most 5.4e-16 and at 1e-4
+at most 8.4e-24. The same computation at the earlier sizes (depths 16 and
+15, write slots 6 to 9) gives 4.45e-6 at DEC_ENGINES 8, against 68
+refusals in 16,000,000 drawn first half-iterations (4.3e-6) measured on
+them. The figures rest on two limits, which are stated here. Miscorrected
+positions are taken as spread over the row, which the measured pairs
+support (two wrong positions of one row share a bank or a flip queue as
+often as two random positions do). If every miscorrected position were put
+on the queue under study, the sum would be 1.1e-10 to 3.9e-8 and miss.
+After the first refusal of a superframe the queues no longer follow their
+copies, so the expected count is exact only up to it. The later
+half-iterations are not computed. In the full schedule of 20,000
+superframes (``sizing-itr``) they refused none and reached at most place 6
+of a bank FIFO and place 5 of a flip queue.
+
+``sizing-itr-tail`` draws first half-iterations row by row from the
+decoded superframes, 2,000,000 at each DEC_ENGINES (about 80 minutes on 3
+cores), and none refused. ``sizing-itr-check`` sets the computation, fed
+the same decoded rows, beside the drawn position tails at the 134 places
+with at least 100 offers. 14 of them lie more than two standard errors
+off, as nested tails do. The largest, at place 3 of the bank FIFO at
+DEC_ENGINES 4, is 0.1 % above the computation (4.1 standard errors), and
+8,400,000 more draws fell 1.4 standard errors below it, so it is taken as a
+fluctuation, though it was not explained. At the earlier sizes
+``sizing-itr-tail-old`` drew 2 refusals at DEC_ENGINES 8 in 2,000,000,
+where the computation expects 8.9.
 
 Every entry of a cross-bank FIFO decodes its write slot from its own copy
 of the write pointer. A single pointer flop drove 377 inputs and left the
@@ -343,29 +369,33 @@ counted.
 Check                  Admitted when
 =====================  ===========================================================
 FIFO write slots       rb < XQ_PUSH_MAX
-FIFO room              C + pb + rb < SX_XQ_DEPTH
-queue room             L + pq + rq < SX_FQ_DEPTH
+FIFO room              C + pb + rb < XQ depth
+queue room             L + pq + rq < FQ depth
 =====================  ===========================================================
 
 C and L do not show yet the pushes of the corrections decided one cycle
 earlier, and those are at most pb and pq. The reserve therefore follows the
 load of the cycle before, rather than a fixed count, and a flip queue takes
 as many corrections in one cycle as its room allows. sx_dat counts its
-ranks in 4 bits, because at most SX_FQ_DEPTH of them can be admitted in
-one cycle. The bank FIFO has XQ_PUSH_MAX write slots, taken by sx_itr from
-SX_XQ_PUSH_TABLE for its DEC_ENGINES (section 7).
+ranks and levels in 5 bits, because at most the FQ depth of them (26 at
+DEC_ENGINES 8) can be admitted in one cycle. XQ_PUSH_MAX and both depths
+are taken by sx_itr from the tables for its DEC_ENGINES (section 7), and
+sx_rxc passes the FQ depth to sx_dat. Elaboration stops when a depth does
+not fit its 5-bit count.
 
 The specification drops and counts a correction that cannot be applied
 inside its half-iteration, and never delays it. Admission has no check on
 the time left, because the room checks already keep every admitted
 correction inside its half-iteration. A cross update at FIFO place p (at
-most SX_XQ_DEPTH − 1 = 15) is readable p + SX_XQ_LAND_LAT cycles after the
+most the XQ depth less one) is readable p + SX_XQ_LAND_LAT cycles after the
 decision. The 6 cycles of SX_XQ_LAND_LAT are the push, the pop register,
 the read-modify-write and the read-back contract of sx_syn. A flip at
-queue place p (at most 14) lands within SX_FQ_LAND_LAT + SX_FLIP_CYCLES·p
-cycles, which is the landing bound of section 8 from the push one cycle
-after the decision. The latest landings are therefore SX_XQ_LAND_MAX = 21
-and SX_FQ_LAND_MAX = 34 cycles after the decision.
+queue place p (at most the FQ depth less one) lands within SX_FQ_LAND_LAT
++ SX_FLIP_CYCLES·p cycles, which is the landing bound of section 8 from
+the push one cycle after the decision. The latest landings are therefore
+ITR_XQ_LAND_MAX = SX_XQ_LAND_LAT + XQ depth − 1 and ITR_FQ_LAND_MAX =
+SX_FQ_LAND_LAT + SX_FLIP_CYCLES·(FQ depth − 1) cycles after the decision,
+23 and 44 at DEC_ENGINES 4.
 
 A row read in step s of a half-iteration is decided ITR_RANK_LAT = 19
 cycles later (request, two cycles of RAM latency, engine input, SX_BDC_LAT,
@@ -375,7 +405,7 @@ last read step is ITR_READ_STEPS − 1, so every decision has at least
    ITR_OFFER_LEFT = SX_HALF − (ITR_READ_STEPS − 1) − ITR_RANK_LAT
 
 cycles left. sx_itr stops elaboration, beside the schedule budget check,
-when ITR_OFFER_LEFT is below SX_XQ_LAND_MAX or SX_FQ_LAND_MAX. A change of
+when ITR_OFFER_LEFT is below ITR_XQ_LAND_MAX or ITR_FQ_LAND_MAX. A change of
 the engine latency, the drain, a queue depth or the flip timing that could
 let an admitted correction land after its half-iteration is therefore
 rejected rather than built. ITR_OFFER_LEFT and its margin over the larger
@@ -385,19 +415,19 @@ depend on ITERATIONS or ROWS.
 ===========  ==========  =======  ==========  ==============  ======
 DEC_ENGINES  ITERATIONS  SX_HALF  Read steps  ITR_OFFER_LEFT  Margin
 ===========  ==========  =======  ==========  ==============  ======
-2            2           320      256         46              12
-3            2 to 3      235      172         45              11
-4            2 to 4      192      128         46              12
-5            2 to 5      167      104         45              11
-6            2 to 6      150      86          46              12
-7            2 to 6      138      74          46              12
-8            2 to 6      128      64          46              12
+2            2           320      256         46              10
+3            2 to 3      235      172         45              7
+4            2 to 4      192      128         46              2
+5            2 to 5      167      104         45              1
+6            2 to 6      152      86          48              2
+7            2 to 6      144      74          52              2
+8            2 to 6      140      64          58              2
 ===========  ==========  =======  ==========  ==============  ======
 
 At DEC_ENGINES 3 and 5 the read steps exceed the read cycles by one, which
-costs one cycle of margin. The bound checker of sx_itr asserts at every
-decision that at least SX_FQ_LAND_MAX and at least ITR_OFFER_LEFT cycles
-are left.
+costs one cycle of margin. The flip queue bound is the larger at every
+DEC_ENGINES. The bound checker of sx_itr asserts at every decision that at
+least the larger landing bound and at least ITR_OFFER_LEFT cycles are left.
 
 7.3 Reduced row count
 ---------------------

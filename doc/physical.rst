@@ -182,10 +182,12 @@ The units below were laid out with the clock uncertainties of section 3
 and with rst_n timed as data, so their slacks include the recovery and
 removal checks of every flop with an asynchronous reset. Only these rows
 sign off the constraints of this tree. Each run had two cores, beside one
-other layout and other work on the machine. Some ran before the admission
-change of sx_itr and sx_dat reached this tree. That change touched no
-file of theirs except the shared parameter include, and none of them reads
-the values it changed, so their rows hold for the RTL of this tree.
+other layout and other work on the machine. sx_itr_adm, sx_itr_xq,
+sx_itr_sched and sx_dat_fq were laid out on the RTL with the queue sizes
+and drain of this tree. The others ran on earlier RTL, and the changes
+since then touched no file of theirs except the shared parameter include,
+whose changed values none of them reads, so their rows hold for the RTL of
+this tree.
 
 ===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 Unit or leaf         Cells   Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
@@ -198,14 +200,16 @@ sx_syn_lane_enc_slp  2,270   2       470.4  39.0  878.6    30.6  1,151.1  14.8  
 sx_itr_map           1,036   0       132.7  45.6  966.6    2.5   1,246.3  5.4   950     0    4.6    1.3
 sx_dat_ptr           245     0       25.4   49.2  759.0    17.6  932.5    12.0  196     0    2.7    1.1
 sx_dat_dly           1,871   3       1,008  31.5  1,188.4  1.0   1,353.5  1.3   1,516   0    6.7    1.9
-sx_itr_sched         1,005   0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.5    1.3
+sx_itr_sched         1,005   0       118.0  45.9  1,041.7  4.8   1,261.8  4.3   889     0    4.1    1.3
 sx_aln_tx            1,521   0       193.4  67.9  1,007.3  27.8  1,261.7  18.1  1,630   0    5.2    1.3
 sx_itr_scan          1,966   0       172.0  29.5  995.2    14.1  1,243.9  6.8   2,813   0    5.4    1.4
 sx_enc_mux           2,708   0       292.0  55.0  828.9    8.5   961.3    6.5   3,045   0    12.1   3.2
 sx_ilv_wr            7,385   0       728.7  48.5  581.3    25.5  1,049.2  17.8  7,271   0    21.7   2.6
 sx_csr               4,461   0       543.0  45.0  492.2    31.9  959.3    17.8  4,282   0    8.8    2.0
 sx_dat_bank          4,309   1       1,885  31.5  747.4    14.0  1,082.9  0.5   4,296   0    10.4   3.0
-sx_itr_adm           16,946  0       2,180  48.4  555.3    29.4  1,036.5  17.2  17,172  0    35.7   5.2
+sx_itr_adm           17,754  0       2,260  47.5  503.6    26.7  1,018.8  15.2  17,987  0    44.0   5.5
+sx_dat_fq            12,166  0       1,315  39.5  370.3    9.9   929.6    5.6   11,843  0    78.3   4.5
+sx_itr_xq            21,384  0       2,319  25.7  225.7    20.9  876.3    14.8  20,661  0    79.9   8.4
 sx_aln_rx            14,221  4       2,685  37.0  228.2    35.1  1,035.9  18.9  13,603  0    32.0   5.4
 ===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
@@ -230,7 +234,9 @@ sx_enc_mux           +6.5 (BC)     +1,058.7       0
 sx_ilv_wr            +18.9 (BC)    +1,210.0       316
 sx_csr               +29.5 (BC)    +938.0         58
 sx_dat_bank          +6.7 (BC)     +1,286.0       0
-sx_itr_adm           +23.6 (BC)    +1,266.2       2,689
+sx_itr_adm           +28.7 (BC)    +1,271.7       2,534
+sx_dat_fq            +5.6 (BC)     +1,293.0       0
+sx_itr_xq            +14.8 (BC)    +1,153.7       0
 sx_aln_rx            +25.1 (BC)    +1,019.6       203
 ===================  ============  =============  ============
 
@@ -243,9 +249,14 @@ raised, as in sx_syn_lane (section 2), and passed with 369 hold buffers.
 The first run of sx_ilv_wr with the uncertainties routed clean with −1.4
 ps of hold slack at WC, again at a data input port (ilv_in_data to its
 input register). The second, with the same hold target, passed with 316
-hold buffers. sx_itr_adm was laid out on the RTL with the admission
-change, with the hold target set before its first run, and passed at the
-first attempt. Its hold repair placed 2,689 buffers.
+hold buffers. sx_itr_adm, sx_itr_sched and sx_dat_fq passed at the first
+attempt on the RTL of this tree, and the hold repair of sx_itr_adm placed
+2,534 buffers. The netlist of sx_itr_sched is the one of the earlier tree,
+with the same slacks, because the drain of DEC_ENGINES 4 did not change.
+The first run of sx_itr_xq, at 40 % utilization, still had 3,244
+violations after four passes of detailed routing and 78 minutes, when it
+was stopped by the kernel for memory, with other jobs on the machine. The
+second, at 25 %, passed at a peak of 8.4 GB.
 
 sx_syn instantiates sx_syn_lane in four variants. Each is a layout unit
 of its own in ``syn/pnr/units.mk``, with the hold target and buffer limit
@@ -275,8 +286,6 @@ The last column says whether rst_n was timed as data.
 Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
                               (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-sx_dat_fq     8,749   0       942.4  39.8  490.0  44.4  1,048.0  34.1  8,598   0    101.6  9.8   no
-sx_itr_xq     12,511  0       1,443  41.5  373.3  46.9  966.2    29.2  12,372  0    44.5   4.9   yes
 sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
 ============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
 
@@ -286,21 +295,11 @@ their hold buffers are listed below.
 ============  ============  =============  ============
 Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
 ============  ============  =============  ============
-sx_itr_xq     +29.2         +1,121.7       0
 sx_enc_solve  +9.0          +1,128.9       0
 ============  ============  =============  ============
 
-The rows of sx_itr_xq and sx_dat_fq were measured on the RTL before the
-admission change, which changed both leaves. A run of sx_itr_xq on the RTL
-of this tree with the uncertainties and the hold target of section 2 was
-stopped for time after 46 minutes in the third pass of detailed routing,
-with 1,575 violations left, at 4.9 GB. After global routing it had 13,789
-instances, a worst WC setup slack of +289.5 ps and a hold slack of +27.7
-ps on estimated parasitics. sx_dat_fq also ran with the earlier false path
-from rst_n, so its slacks leave out the reset checks. Its layout needs
-about 10 GB for 100 minutes alone, which did not fit in the time of the
-runs of section 4.1. sx_enc_solve, which needs 8.1 GB and runs alone, was
-not laid out again for the same reason.
+sx_enc_solve, which needs 8.1 GB and runs alone, was not laid out again
+for time.
 
 Each leaf was laid out with the parameter values that its parent
 instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
@@ -310,6 +309,22 @@ from ``syn/pnr/units.mk``. sx_ilv_wr was laid out as the receive instance
 (TX 0). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
 tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
 each sx_syn_lane variant are fakeregfile_32x46.
+
+The admission, bank FIFO and flip queue leaves grow with DEC_ENGINES (the
+queue sizes of microarchitecture, section 7), and only their DEC_ENGINES 4
+sizes are laid out. ``make synth-e8`` synthesizes them alone at the sizes of
+DEC_ENGINES 8 and times them at the slow corner with the clock
+uncertainty, as ``make synth`` does with its units. The results are listed
+below.
+
+==========  =======================================  ======  ========
+Leaf        Parameters                               Cells   As mapped
+                                                             (ps)
+==========  =======================================  ======  ========
+sx_itr_adm  LANES 24, XQ_PUSH_MAX 12, depths 27, 26  35,604  +111
+sx_itr_xq   LANES 24, DEPTH 27, PUSH_MAX 12          34,782  +912
+sx_dat_fq   NF 24, DEPTH 26                          22,991  +248
+==========  =======================================  ======  ========
 
 5 Units not laid out
 ====================
@@ -427,9 +442,8 @@ unit netlists beside it and times the result in one OpenSTA pass at the
 slow corner, with ``sx.sdc`` applied at the chip pins. It runs once on the
 netlists as mapped and once with ``--repaired`` on the netlists that
 ``syn/repair.sh`` wrote after repair_design. ``make synth`` runs both after
-the unit runs. The unit netlists are those of this tree, which holds the
-admission change of sx_itr and the copies of the sx_dat input valid per
-bank group.
+the unit runs. The unit netlists are those of this tree, with the queue
+sizes of DEC_ENGINES 4.
 
 ``make synth`` fails when the worst slack of a unit, as mapped or after
 repair_design, or of either linked run is negative, and when one of these
@@ -452,24 +466,26 @@ Instance       Cells,     As       Start point as mapped     Cells,     Repaired
                as mapped  mapped                             repaired   (ps)
                           (ps)
 =============  =========  =======  ========================  =========  ========  ====================
+u_rxc.u_itr    484,459    +65      inside u_rxc.u_itr        499,626    +712      inside u_rxc.u_itr
 u_rxc.u_syn    48,143     +157     itr_set of u_rxc.u_itr    49,068     +1,071    inside u_rxc.u_syn
 u_aln_rx       10,671     +253     inside u_aln_rx           10,922     +588      inside u_aln_rx
-u_rxc.u_itr    376,801    +289     valid flop of u_aln_rx    390,397    +770      inside u_rxc.u_itr
-u_rxc.u_ilv    32,719     +402     valid flop of u_aln_rx    34,054     +992      inside u_rxc.u_ilv
-u_rxc.u_dat    431,265    +409     inside u_rxc.u_dat        449,003    +636      inside u_rxc.u_dat
+u_rxc.u_dat    502,046    +311     inside u_rxc.u_dat        523,584    +645      inside u_rxc.u_dat
+u_rxc.u_ilv    32,719     +407     valid flop of u_aln_rx    34,054     +992      inside u_rxc.u_ilv
 u_csr          3,468      +559     inside u_csr              3,532      +559      inside u_csr
 u_enc          88,372     +698     inside u_enc              91,791     +526      inside u_enc
 u_aln_tx       453        +1,169   input sys_tx_valid        454        +1,169    input sys_tx_valid
 top glue       15                                            15
-total          991,907    +157                               1,029,236  +526
+total          1,170,346  +65                                1,213,046  +526
 =============  =========  =======  ========================  =========  ========  ====================
 
 No data pin has negative setup slack in either run. As mapped, the worst
-path starts at a flop of u_rxc.u_itr whose output itr_set is driven by an
-INVx1 into 256 unbuffered input pins of u_rxc.u_syn (its syn_set). That
-inverter takes 1,043 ps. The valid output flop of u_aln_rx (aln_rx_valid)
-reaches u_rxc.u_itr at +289 ps and u_rxc.u_ilv at +402 ps. The other worst
-paths lie inside one unit.
+path lies inside u_rxc.u_itr. It starts at a flop with an asynchronous
+reset whose unbuffered output takes 942 ps, ahead of about 810 ps of logic,
+and repair_design buffers it. The next starts at a flop of u_rxc.u_itr
+whose output itr_set is driven by an INVx1 into 256 unbuffered input pins
+of u_rxc.u_syn (its syn_set). The valid output flop of u_aln_rx
+(aln_rx_valid) reaches u_rxc.u_ilv at +407 ps. The other worst paths lie
+inside one unit.
 
 After repair_design every worst path lies inside its unit, except the chip
 input of u_aln_tx, and equals the unit's own repaired figure of section
@@ -535,15 +551,18 @@ sx_aln_rx   10,671 / 10,922     +253       +589
 sx_ilv      32,719 / 34,054     +868       +992
 sx_syn      48,143 / 49,068     +1,044     +1,071
 sx_enc      88,372 / 91,791     +698       +526
-sx_itr      376,801 / 390,397   +596       +770
-sx_dat      431,265 / 449,003   +409       +636
+sx_itr      484,459 / 499,626   +65        +712
+sx_dat      502,046 / 523,584   +311       +645
 sx_bdc      50,713 / 52,482     +867       +892
 ==========  ==================  =========  ========
 
 The whole of ``make synth`` (the unit runs and both linked runs) took
-36 min 18 s (3,388 s CPU) on the shared machine, beside two layouts, and
-no process exceeded 4.2 GB. The times of single units were not recorded
-in this run.
+42 min 26 s (5,094 s CPU) on the shared machine, beside a layout and
+simulations. The synthesis of sx_itr reached about 7 GB, so it no longer
+runs beside a large layout. The times of single units were not recorded.
+The queues of sx_itr and sx_dat grew by about 107,000 and 71,000 cells as
+mapped with the sizes of this tree, and the as-mapped slack of sx_itr fell
+from +596 ps to +65 ps.
 
 The flat synthesis of sx_top (``syn/synth.sh sx_top``) was not tried again
 on this tree. Two earlier attempts under an address-space cap of 9 GiB

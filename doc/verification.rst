@@ -430,14 +430,37 @@ The checks below are all in ``make test`` unless stated otherwise.
        half-iteration and the superframe left as sent. The earlier rule
        left the bit (446,391) wrong at DEC_ENGINES 8.
      - ``tb-top-rowburst8-half``, ``tb-top-rowburst4-half``
+   * - top, five cuts of superframes at BER 1e-3 that the earlier queue
+       sizes refused, each alone in one superframe at full-rate valid:
+       eight corrections of one read step into bank 11 (a) and bank 15 (b)
+       at DEC_ENGINES 4, 28 and 34 corrections into one flip queue within
+       29 and 41 read steps (c, d) and 28 into bank FIFO 13 within 14
+       steps (e) at DEC_ENGINES 8, each with the full schedule and with L =
+       SX_HALF. The errors are in ``dv/tests/cases/refuse_*.txt``.
+     - passed, all ten, CNT_DROPPED 0, ALARM.DROP clear, corrections and
+       words equal to the model. On the earlier sizes each of the ten
+       refused one correction, and each half run left one wrong bit.
+     - ``tb-top-refuse-a`` to ``-e``, each with its ``-half`` twin
+   * - expected refusals of the first half-iteration at BER 1e-3, 5e-4 and
+       1e-4 from the exact row distributions, every DEC_ENGINES
+       (outside CI)
+     - at most 1.2e-12 per superframe at BER 1e-3, against 5e-11, the
+       table of microarchitecture section 7, 3.8 minutes on 3 cores
+     - ``sizing-itr-bound``
+   * - first half-iterations drawn row by row from 20,000 decoded
+       superframes, 2,000,000 at each DEC_ENGINES, and the computation
+       beside their position tails (outside CI)
+     - 0 refused at every DEC_ENGINES, about 80 minutes on 3 cores; tails
+       as microarchitecture section 7 states
+     - ``sizing-itr-tail``, ``sizing-itr-check``
    * - target 4 at ITERATIONS 4 and DEC_ENGINES 8: 1,002 superframes at BER
        1e-3 and full-rate valid in three seeds, each followed by a clean
        superframe, with the counters and ALARM read once per errored
        superframe (outside CI)
      - passed, 0 refused, 522,916 channel bit errors, 525,350 corrections
-       equal to the model in every superframe, 0 residual bits, 12 min
-       38 s on 3 cores with the build. The earlier rule refused 7 corrections in 7 of the
-       same superframes.
+       equal to the model in every superframe, 0 residual bits, 16 min
+       58 s on 3 cores with the build, beside other jobs. The earlier
+       admission rule refused 7 corrections in 7 of the same superframes.
      - ``tb-top-target4-long``
    * - syndrome invariant at every half-iteration boundary, each admitted
        correction applied exactly once to data and both syndromes and a
@@ -454,9 +477,9 @@ The checks below are all in ``make test`` unless stated otherwise.
        delay of every sx_dat_dly
      - bound SVA, held in ``test-itr``, ``test-dat``, ``test-ilvsyn``,
        ``test-enc`` (delay only), the fifteen receive-core tests and the
-       twenty-two top-level tests of ``make test`` (``tb-top-target4`` and
-       the two row-burst tests at DEC_ENGINES 8), each shown to fire on a
-       one-line planted fault
+       top-level tests of ``make test`` (``tb-top-target4``, the two
+       row-burst tests and six refusal cases at DEC_ENGINES 8), each shown
+       to fire on a one-line planted fault
        (bound checkers datasheet, known issue 7 of the README)
      - ``test-itr``, ``test-dat``, ``test-ilvsyn``, ``test-enc``,
        ``tb-rxc-*``, ``tb-top-*``
@@ -470,10 +493,11 @@ The checks below are all in ``make test`` unless stated otherwise.
        sx_dat_fq with sx_dat_bank, sx_itr_adm, the sx_syn bypass and
        sx_dat_dly, unbounded at the sizes of the formal proofs datasheet,
        every cover reached
-     - 21 of 21 passed in 497 s at a load average of 16 to 21; each
-       planted fault of the iterated path fails its bmc task with a trace.
-       ``make formal-long`` fails, because the sx_itr_xq proof at the full
-       entry width is undecided after two attempts of 1,200 s
+     - 23 of 23 passed, one task at a time at a load average of 9 to 12,
+       in about 1,200 s of one core (the queue proofs at the DEC_ENGINES
+       4 and 2 sizes among them); each planted fault of the iterated path
+       fails its bmc task with a trace (earlier tree). ``make
+       formal-long`` fails (section 8.1)
      - ``formal``, ``formal-long``
    * - sx_lif_afifo with two unrelated clocks in both orientations and with
        the lane resets, the deskew lockstep read and frame counts of
@@ -635,9 +659,13 @@ README lists each in one line and points here.
 
 ``make formal-long`` fails. The sx_itr_xq proof at the full entry width of
 41 bits passed its base case to depth 4, and its induction step reached
-the limit of 1,200 s in both of two attempts. The cover task of
-sx_lif_dsk_frame needs more than 128 steps and was stopped at step 21 of
-140.
+the limit of 1,200 s in both of two attempts on the earlier tree. It was
+not run on the queue sizes of this tree. The sx_dat_fq proof at 15 lanes,
+now with 20 entries, passed its base case and left its induction step
+undecided when it was stopped at 2,400 s, where the earlier 15 entries
+took about 1,155 s. The sx_itr_xq proof at 12 lanes passed in 101 s. The
+cover task of sx_lif_dsk_frame needs more than 128 steps and was stopped
+at step 21 of 140.
 
 The three invariants of the iterated path are proved by composed contracts
 (formal proofs datasheet, section 3.11), with these parts left to
@@ -678,10 +706,11 @@ the receive FIFO overflow branch is not reached, so RXQ_OVF has no test.
 
 The parameter corners run 6 superframes each at BER 1e-3, outside CI.
 Targets 3 and 4 at 200 superframes are measured at ITERATIONS 4 only, and
-target 4 at DEC_ENGINES 8 over 1,002 superframes outside CI. The
-queue room checks at DEC_ENGINES 8 refuse about 4.3e-6 corrections per
-superframe at BER 1e-3 in the sizing model, which no RTL run has been long
-enough to see (microarchitecture, section 7).
+target 4 at DEC_ENGINES 8 over 1,002 superframes outside CI. Below that,
+target 4 rests on the computation of the first half-iteration and on
+drawn first half-iterations in the sizing model, with the limits that
+microarchitecture section 7 states, and each queue limit is reached in CI
+only by directed cases.
 ``test-code`` runs the galois BCH decoder on 10 patterns per set. Every
 other pattern is checked against directly built error patterns and a
 separate Python version of the decoding rule. The model's counters are

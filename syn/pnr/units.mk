@@ -63,9 +63,11 @@ sx_itr_adm_UTIL           := 40
 sx_itr_adm_HOLD_MARGIN    := 20
 sx_itr_adm_BUFFER_PERCENT := 100
 
+# At 40 % the FIFO of ten write slots and 18 entries still had 3,244
+# routing violations after 78 minutes, so the core is sized for 25 %.
 sx_itr_xq_TOP            := sx_itr_xq
 sx_itr_xq_FILES          := sx_itr_xq.v
-sx_itr_xq_UTIL           := 40
+sx_itr_xq_UTIL           := 25
 sx_itr_xq_HOLD_MARGIN    := 20
 sx_itr_xq_BUFFER_PERCENT := 100
 
