@@ -462,10 +462,11 @@ test within one.
        failed on the earlier sizes), ``sizing-itr-bound``,
        ``sizing-itr-tail``.
    * - Q6
-     - ITERATIONS 6, DEC_ENGINES 8, a late superframe with L = 1,660: a
-       drain of 76 gives 12 half-iterations of 140 cycles and no room for
-       the scan, while the unit reference, the elaboration sweep and the
-       legal-pair script still took a drain of 64 and expected the scan.
+     - ITERATIONS 6, DEC_ENGINES 8, a late superframe with L = 1,700: a
+       drain of 76 gives 12 half-iterations of 140 cycles and leaves 20
+       cycles, too few for the scan, while the unit reference, the
+       elaboration sweep and the legal-pair script still took a drain of
+       64 and expected the scan.
        No test ran a late superframe at DEC_ENGINES 8.
      - serious
      - The model, the unit reference and both scripts read the drain per

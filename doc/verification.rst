@@ -239,12 +239,15 @@ though they kept 12 GB of memory. The 4-core and 2-core runs were made
 on the tree before the power-up module of section 8.3 joined the benches,
 a change of the testbench alone. The four runs of the table were made on
 the tree before the admission change of sx_itr and sx_dat. On this tree
-``.ci/run`` passed once, in 44 min 38 s on 8 cores shared with two
-layouts (9,412 s of user and 753 s of system CPU time). The change adds
-the m14 equivalence proof, which took 952 s of one core on a loaded
-machine and no longer fits the earlier limit of 600 s, the row-burst tests
-and a longer sx_itr_adm proof. The 2-core time was not measured again. It
-is estimated at about 70 minutes, below the CI limit.
+``.ci/run`` passed once, in 30 min 23 s on 8 cores with no layout or
+synthesis beside it (11,024 s of user and 751 s of system CPU time). Since
+the table, the m14 equivalence proof (867 s of one core on this tree), the
+row-burst and refusal tests, the late scenario of ``test-itr`` at
+DEC_ENGINES 8 and the queue proofs at two sizes (the formal table took
+1,228 s, two tasks at a time) were added. The 2-core time was not measured
+again. Scaled from the CPU time of the runs in the table, it is estimated
+at about 87 minutes, below the CI limit of 120 minutes but with less
+margin than before.
 
 .. list-table:: Whole runs of .ci/run on the tree before the admission change
    :header-rows: 1

@@ -93,24 +93,28 @@ Sign-off summary:
 * Constraints: 50 ps setup and 20 ps hold uncertainty on clk, 100 ps and
   20 ps on the lane clocks (physical design, section 3).
 * Synthesis: every unit meets 1,875 ps as mapped at the slow corner with
-  the uncertainty, sx_itr +65 ps and sx_dat +311 ps (`make synth`, which fails on any negative
-  slack); the queue leaves at the DEC_ENGINES 8 sizes +111 ps or more
-  (`make synth-e8`).
-* Linked timing: no negative setup slack on data pins of the unit netlists, +65 ps as
-  mapped and +526 ps after repair_design (`make synth`).
+  the uncertainty, sx_itr +65 ps and sx_dat +311 ps (`make synth`, which
+  fails on any negative slack); the queue leaves at the DEC_ENGINES 8
+  sizes +111 ps or more (`make synth-e8`).
+* Linked timing: no negative setup slack on data pins of the unit
+  netlists, +65 ps as mapped and +526 ps after repair_design (`make
+  synth`).
 * Layout: with the clock uncertainties and rst_n timed as data, 18 decoder
   units and leaves and 5 of the 6 line interface units pass `make pnr`
   (every net routed, no DRC violation, no negative setup or hold slack at
   WC and BC); sx_enc_solve and sx_lif_tx passed only without them (known
   issue 2).
-* Proofs: 23 of 23 decoder proofs and 15 of 15 line interface proofs (`make formal`).
+* Proofs: 23 of 23 decoder proofs and 15 of 15 line interface proofs
+  (`make formal`).
 * Coverage: decoder 99.78 % of lines (900 of 902), 100 % of branches and
   23 of 23 cover points; line interface 100 % of lines, 99.58 % of
   branches and 37 of 37 cover points (`make coverage`).
 * Mutants (deliberate test bugs): 30 live decoder rows, 29 killed and one
   equivalent; 30 line interface rows, all killed (`make mutants`).
-* Gate level: not run on this tree (known issue 7); earlier results are in
-  the gate-level simulation datasheet.
+* Gate level: the sx_lif_top netlist leaves reset known and passes its
+  loop test (`gate-lif-xprop`, `gate-lif-sim`, on line interface RTL
+  unchanged since); the sx_top runs were made on earlier trees (known
+  issue 7).
 
 ## Build and test
 
@@ -118,7 +122,10 @@ Sign-off summary:
 it. It runs `lint` (Verilator -Wall and slang), `elab` (Yosys structural
 checks), `test` (unit, receive-core, top-level and line interface tests),
 `formal`, `coverage` and `mutants`, for both tops, on one jobserver sized
-from the cores and memory present.
+from the cores and memory present. From a clean clone with an empty HOME,
+`.ci/run` passed on this tree in 30 min 23 s on 8 cores; on 2 cores it is
+estimated at about 87 minutes, not measured (verification and sign-off,
+section 2.3).
 
 Outside CI: `make test-long` (targets 3 and 4, BER curve), `make tb-params`
 (parameter corners), `make lif-seeds`, `make params`, the sizing targets
