@@ -77,7 +77,7 @@ Decoder and encoder (sx_top):
 | 1 | every word at exactly D and D_enc, output valid = input valid delayed | met: every sys_rx word at D = 4,800 and every line_tx word at D_enc = 3,328, equal to the model, clean and at BER 1e-3, with slips, FAS emulation and CTRL toggled every superframe | `tb-top-*`, `tb-top-target3` |
 | 2 | back-to-back superframes at line rate and at 100 % valid, no stall | met: 5 back-to-back superframes at 100 % valid, bit-exact | `tb-top-gaps-full`, `tb-rxc-gaps-full` |
 | 3 | 200 superframes at BER 1e-3, 4 iterations, no residual error | met: 202 superframes, 106,250 channel bit errors, 0 residual bits | `make test-long` |
-| 4 | no dropped correction at or below 1e-3 | met: expected refusals of the first half-iteration at BER 1e-3 at most 1.2e-12 per superframe at every DEC_ENGINES against the specification's 5e-11 (known issue 17); 0 refused in 2,000,000 drawn first half-iterations at each DEC_ENGINES, in 1,002 superframes at DEC_ENGINES 8 (525,350 corrections) and in five cuts that the earlier sizes refused, at DEC_ENGINES 4 and 8, with the full schedule and one half-iteration | `sizing-itr-bound`, `sizing-itr-tail`, `tb-top-target4-long`, `tb-top-refuse-*` |
+| 4 | no dropped correction at or below 1e-3 | met: expected refusals of the first half-iteration at BER 1e-3 at most 1.2e-12 per superframe at every DEC_ENGINES against the specification's 5e-11 (known issue 18); 0 refused in 2,000,000 drawn first half-iterations at each DEC_ENGINES, in 1,002 superframes at DEC_ENGINES 8 (525,350 corrections) and in five cuts that the earlier sizes refused, at DEC_ENGINES 4 and 8, with the full schedule and one half-iteration | `sizing-itr-bound`, `sizing-itr-tail`, `tb-top-target4-long`, `tb-top-refuse-*` |
 
 Line interface (sx_lif_top), frames of 510 lane words (1.168 µs):
 
@@ -192,5 +192,5 @@ Each item is an open gap with its reason; the section named holds the detail.
 14. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 15. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
 16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
-17. Target 4 is computed for the first half-iteration, with miscorrected positions spread over the row as measured; later half-iterations rest on 20,000 simulated superframes (microarchitecture, section 7).
-18. The logic of sx_dat, sx_itr and sx_enc outside their leaves is in no layout and is timed only by the linked synthesis run, with no wire, no clock tree and setup only, and the encoder instance of sx_ilv_wr (TX 1) has not been laid out (physical design, section 5).
+17. The logic of sx_dat, sx_itr and sx_enc outside their leaves is in no layout and is timed only by the linked synthesis run, with no wire, no clock tree and setup only, and the encoder instance of sx_ilv_wr (TX 1) has not been laid out (physical design, section 5).
+18. Target 4 is computed for the first half-iteration, with miscorrected positions spread over the row as measured; later half-iterations rest on 20,000 simulated superframes (microarchitecture, section 7).
