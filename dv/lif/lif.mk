@@ -103,7 +103,7 @@ LIF_T_SLIPBITS := $(addprefix lif-slip-bits-,$(LIF_LANES))
 LIF_T_RSTPHASE := $(addprefix lif-rst-lane-phase-,$(LIF_LANES))
 LIF_T_ONE      := lif-ber lif-ber-high lif-li5-stop lif-dup lif-skew-over lif-li4-scroff lif-li4-scrchange \
                   lif-li1-underflow lif-overflow lif-rst-core lif-rst-tx lif-tx-lock lif-fas-emul lif-self-loop
-LIF_T_ONE      += lif-dsk-ovf lif-dsk-hold
+LIF_T_ONE      += lif-dsk-ovf lif-dsk-hold lif-cnt-clear
 LIF_T_LOOP     := lif-loop lif-li1 lif-li3
 LIF_TESTS      := lif-model $(LIF_T_LOOP) $(LIF_T_RSTPHASE) lif-rst-tx-phase $(LIF_T_FSLIP) $(LIF_T_NEAR) \
                   $(LIF_T_SLIPBITS) $(LIF_T_SLIP) $(LIF_T_ONE) $(LIF_T_RSTLANE) $(LIF_T_SKEW) $(LIF_T_PERM)
@@ -209,6 +209,9 @@ lif-dsk-ovf:
 
 lif-dsk-hold:
 	$(call lif_run,$@,$(LIF_TB),+TEST=dskhold +LANE=1)
+
+lif-cnt-clear:
+	$(call lif_run,$@,$(LIF_TB),+TEST=cntclear)
 
 lif-self-loop:
 	$(call lif_run,$@,$(LIF_TB),+TEST=loop)

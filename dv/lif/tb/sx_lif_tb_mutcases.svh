@@ -80,3 +80,10 @@ end
   exp_count[CNT_ALIGN_LOSS] = 1;
   check_skew = 1'b0;
 end
+
+// -----------------------------------------------------------------------------
+// Counters cleared one at a time
+// -----------------------------------------------------------------------------
+// Every counter written in turn while all hold a count: each write clears its
+// own counter and changes no other register.
+"cntclear": test_cntclear();

@@ -31,6 +31,7 @@ function automatic longint unsigned named_seed(string name);
     "slipbits":  return 64'h4C49_0016_0000 + 64'(test_lane);
     "rstphase":  return 64'h4C49_0017_0000 + 64'(test_lane);
     "txphase":   return 64'h4C49_0018_0000;
+    "cntclear":  return 64'h4C49_0019_0000;
     default:     return 64'h4C49_00FF_0000;
   endcase
 endfunction
@@ -1116,6 +1117,151 @@ task automatic test_fasemul();
   wait_data("alignment from reset with an emulated FAS", -1.0, real'(SX_LIF_ALIGN_FRAMES + 4), 28.0);
   while (lif_m_frames(1) < 46) @(posedge clk);
   wait_frames(3.0);
+endtask
+
+// ---------------------------------------------------------------------------
+// Counters cleared one at a time
+// ---------------------------------------------------------------------------
+// Values that CTRL, ALARM and the counters must hold, while no event occurs
+longint    cnt_held [LIF_CNT_COUNT];
+bit [31:0] alarm_held;
+
+// Reads CTRL, ALARM and every counter after the write named by label and
+// compares each with the value held
+task automatic read_registers(string label);
+  bit [31:0] value;
+  string     wrong;
+  wait_apb();
+  void'(apb.read(A_CTRL, {label, " CTRL"}));
+  void'(apb.read(A_ALARM, {label, " ALARM"}));
+  for (int index = 0; index < LIF_CNT_COUNT; index++)
+    void'(apb.read(counter_addr(index), {label, " ", counter_label(index)}));
+  wait_apb();
+  wrong = "";
+  value = apb.by_tag[{label, " CTRL"}].rdata;
+  if (value != {30'd0, ctrl_q}) wrong = {wrong, $sformatf(" CTRL 0x%h expected 0x%h", value, ctrl_q)};
+  value = apb.by_tag[{label, " ALARM"}].rdata;
+  if (value != alarm_held) wrong = {wrong, $sformatf(" ALARM 0x%h expected 0x%h", value, alarm_held)};
+  for (int index = 0; index < LIF_CNT_COUNT; index++) begin
+    value = apb.by_tag[{label, " ", counter_label(index)}].rdata;
+    if (longint'(value) != cnt_held[index])
+      wrong = {wrong, $sformatf(" %s %0d expected %0d", counter_label(index), value, cnt_held[index])};
+  end
+  tally.check({"registers after ", label}, wrong == "", wrong);
+endtask
+
+// Every counter is given a count: i + 1 bad markers on lane i, one slip of
+// one bit on each lane in turn (four losses of alignment), then an underflow
+// and an overflow of the transmit FIFO. With every event source
+// quiet, CTRL is written with its own value, one ALARM bit is cleared, each
+// counter is written in turn and ALARM is written with ones. All registers
+// are read after every write: only the written register may change.
+task automatic test_cntclear();
+  longint    frames [4];
+  longint    count_before;
+  bit [31:0] value;
+  longint    dut_count;
+  bit        ok;
+  bit        all_counted;
+  start_run();
+  wait_cycles(4);
+  wait_data("alignment from reset", -1.0, real'(SX_LIF_ALIGN_FRAMES), 24.0);
+  wait_frames(1.0);
+
+  // Lane i is given i + 1 bad markers, in rounds of one marker per lane,
+  // which stays below the SX_LIF_LOSS_MISSES successive misses of a loss
+  for (int round = 0; round < 4; round++) begin
+    for (int lane = round; lane < 4; lane++) begin
+      frames[lane] = marker_frame_ahead(lane, 2);
+      lif_m_gen_corrupt(frames[lane], SX_LIF_FAS_TOL + 1);
+    end
+    for (int lane = round; lane < 4; lane++) wait_lane_past(lane, frames[lane], 8);
+    wait_cycles(64);
+  end
+  for (int lane = 0; lane < 4; lane++) begin
+    tally.check("model bad markers", lif_l_total(lane, LIF_L_BAD) == lane + 1 &&
+                lif_l_total(lane, LIF_L_SLIP) == 0,
+                $sformatf("lane %0d: %0d bad markers, %0d slips", lane, lif_l_total(lane, LIF_L_BAD),
+                          lif_l_total(lane, LIF_L_SLIP)));
+    exp_count[CNT_BAD0+lane] = lif_l_total(lane, LIF_L_BAD);
+  end
+
+  for (int lane = 0; lane < 4; lane++) begin
+    rxc.disturb(lif_c_position(lane) - 1);
+    count_before = rxc.losses;
+    lif_c_slip(lane, 1);
+    while (rxc.losses == count_before && cycle < watchdog) @(posedge clk);
+    wait_data($sformatf("realignment after a slip of lane %0d", lane), $realtime, 0.0, 24.0);
+    wait_frames(2.0);
+  end
+
+  txc.allowed_gap_runs = 1;
+  src_pause            = 40;
+  wait_frames(3.0);
+  txc.allowed_skips = 1000;
+  src_extra         = 150;
+  wait_cycles(150);
+  src_skip_req = SX_LIF_TXQ_START;
+  wait_frames(3.0);
+
+  // The counts and alarms of these events
+  exp_count[CNT_ALIGN_LOSS] = 4;
+  for (int lane = 0; lane < 4; lane++) exp_count[CNT_SLIP0+lane] = 1;
+  exp_count[CNT_UNDERFLOW] = 1;
+  exp_count[CNT_OVERFLOW]  = 1;
+  exp_mode[CNT_OVERFLOW]   = EXP_AT_LEAST;
+  exp_alarm[AL_LANE_LOSS+:4] = 4'hF;
+  exp_alarm[AL_LANE_SLIP+:4] = 4'hF;
+  exp_alarm[AL_ALIGN_LOSS]   = 1'b1;
+  exp_alarm[AL_TX_UNDERFLOW] = 1'b1;
+  exp_alarm[AL_TX_OVERFLOW]  = 1'b1;
+
+  wait_apb();
+  void'(apb.read(A_ALARM, "held ALARM"));
+  for (int index = 0; index < LIF_CNT_COUNT; index++)
+    void'(apb.read(counter_addr(index), {"held ", counter_label(index)}));
+  wait_apb();
+  alarm_held = apb.by_tag["held ALARM"].rdata;
+  tally.check("ALARM before the writes", alarm_held == exp_alarm,
+              $sformatf("0x%h expected 0x%h", alarm_held, exp_alarm));
+  all_counted = 1'b1;
+  for (int index = 0; index < LIF_CNT_COUNT; index++) begin
+    dut_count       = longint'(apb.by_tag[{"held ", counter_label(index)}].rdata);
+    cnt_held[index] = dut_count;
+    ok = exp_mode[index] == EXP_AT_LEAST ? dut_count >= exp_count[index] : dut_count == exp_count[index];
+    tally.check({"counter before the writes ", counter_label(index)}, ok,
+                $sformatf("%0d expected %s%0d", dut_count,
+                          exp_mode[index] == EXP_AT_LEAST ? "at least " : "", exp_count[index]));
+    if (dut_count == 0) all_counted = 1'b0;
+    $display("%-18s %10d before the writes", counter_label(index), dut_count);
+  end
+  tally.check("every counter holds a count before the writes", all_counted, "");
+
+  // CTRL, then one ALARM bit
+  void'(apb.write(A_CTRL, {30'd0, ctrl_q}));
+  read_registers("the CTRL write");
+  void'(apb.write(A_ALARM, 32'h1 << AL_TX_UNDERFLOW));
+  alarm_held[AL_TX_UNDERFLOW] = 1'b0;
+  read_registers("the ALARM write of TX_UNDERFLOW");
+
+  // Each counter, written with zero and with ones in turn
+  for (int index = 0; index < LIF_CNT_COUNT; index++) begin
+    value = index % 2 == 0 ? 32'h0 : 32'hFFFF_FFFF;
+    void'(apb.write(counter_addr(index), value));
+    cnt_held[index] = 0;
+    read_registers({"the write of ", counter_label(index)});
+  end
+
+  void'(apb.write(A_ALARM, 32'hFFFF_FFFF));
+  alarm_held = '0;
+  read_registers("the ALARM write of ones");
+
+  // At the end every counter and ALARM read zero
+  foreach (exp_count[index]) begin
+    exp_count[index] = 0;
+    exp_mode[index]  = EXP_EXACT;
+  end
+  exp_alarm = '0;
 endtask
 
 // ---------------------------------------------------------------------------
