@@ -721,11 +721,14 @@ compared with the design's at the end of each test only, because the
 model adds them when a superframe is decided.
 
 In CI each line interface test runs at Verilator seed 11. ``make
-lif-seeds`` runs the 77 tests other than lif-model at each seed of
+lif-seeds`` runs the 78 tests other than lif-model at each seed of
 LIF_SEEDS (1 to 5 by default) on the benches already built, outside CI. On
-this tree it passed 385 of 385 runs at seeds 1 to 5 in 7 min 34 s of wall
-time on 2 cores (905 s of CPU time), and 462 of 462 at seeds 6 to 11 in
-8 min 23 s (1,004 s of CPU time). The counter update edge of the line
+this tree it passed 390 of 390 runs at seeds 1 to 5 in 1 min 38 s of wall
+time with LIF_JOBS = 6 on 8 cores (588 s of CPU time). On the tree before
+lif-cnt-clear it passed 385 of 385 runs at seeds 1 to 5 in 7 min 34 s on
+2 cores (905 s of CPU time), and 462 of 462 at seeds 6 to 11 in 8 min 23 s
+(1,004 s of CPU time). lif-cnt-clear alone passed at seeds 6 to 10 as
+well. The counter update edge of the line
 interface registers and the exact overflow count are not checked. The
 clock-edge checker sx_lif_edge_chk cannot flag a change that falls exactly
 on a clk edge.

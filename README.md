@@ -110,7 +110,7 @@ Sign-off summary:
   23 of 23 cover points; line interface 100 % of lines, 99.58 % of
   branches and 37 of 37 cover points (`make coverage`).
 * Mutants (deliberate test bugs): 30 live decoder rows, 29 killed and one
-  equivalent; 30 line interface rows, all killed (`make mutants`).
+  equivalent; 31 line interface rows, all killed (`make mutants`).
 * Gate level: the sx_lif_top netlist leaves reset known and passes its
   loop test (`gate-lif-xprop`, `gate-lif-sim`, on line interface RTL
   unchanged since); the sx_top runs were made on earlier trees (known
@@ -145,6 +145,11 @@ scripts, gcc, Python 3 with numpy and galois.
 | `scripts/`, `sw/` | generators and runners, register headers |
 
 ## Changelog
+
+### 1.1.3
+
+* `lif-cnt-clear` writes each line interface register while every counter
+  holds a count and reads them all after each write; mutant row l31.
 
 ### 1.1.2
 
