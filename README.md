@@ -133,7 +133,8 @@ of `dv/units/itr/itr.mk`, `make synth`, `make synth-e8`, `make synth-lif`,
 `make pnr` (`PNR_UNITS` picks units), `make gate`, `make formal-long` and
 `make tables`. Tools: Verilator 5.052, Yosys with read_slang, SymbiYosys
 with bitwuzla, yices and abc, eqy, slang, Icarus Verilog, OpenROAD flow
-scripts, gcc, Python 3 with numpy and galois.
+scripts, gcc, Python 3 with numpy and galois 0.4.13 (0.5 drops the
+string constructors of its polynomials).
 
 | folder | content |
 |---|---|
