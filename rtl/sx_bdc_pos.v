@@ -38,10 +38,8 @@ module sx_bdc_pos #(
   localparam                  BDC_POS_STAGES   = BDC_STAGES - BDC_LOC_STAGES;
   localparam                  BDC_RANK_W       = 2;
 
-  // Column arithmetic modulo the field order
+  // Last column of the code
   localparam [BDC_GF_W-1:0]   BDC_POS_LAST     = SX_CODE_LEN - 1;
-  localparam [BDC_GF_W-1:0]   BDC_MIRROR3      = (3 * (SX_CODE_LEN - 1)) % SX_GF_ORDER;
-  localparam [BDC_GF_W-1:0]   BDC_MIRROR5      = (5 * (SX_CODE_LEN - 1)) % SX_GF_ORDER;
 
   // Residues x^j mod e(x), bit 0 is the x^0 coefficient
   localparam [BDC_RES_W-1:0]  BDC_RES_X0       = 2'b01;
@@ -223,9 +221,10 @@ module sx_bdc_pos #(
   reg [BDC_SLOTS*BDC_RANK_W-1:0] bdc_rank_s9;
   reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_x_s9;
   reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_j_s9;
-  reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_j3_s9;
-  reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_j5_s9;
+  reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_x3_s9;
+  reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_x5_s9;
   reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_mirror_s9;
+  reg [  BDC_SLOTS*BDC_GF_W-1:0] bdc_cross1_s9;
   reg [ BDC_SLOTS*BDC_RES_W-1:0] bdc_own_res_s9;
   reg [ BDC_SLOTS*BDC_RES_W-1:0] bdc_cross_res_s9;
   reg [           BDC_CNT_W-1:0] bdc_cnt_s9;
@@ -244,11 +243,16 @@ module sx_bdc_pos #(
   generate
     for (k = 0; k < BDC_SLOTS; k = k + 1) begin : g_index
       wire [BDC_GF_W-1:0] bdc_j_s8_k = bdc_j_s8[k*BDC_GF_W+:BDC_GF_W];
+      wire [BDC_GF_W-1:0] bdc_x_s8_k = bdc_x_s8[k*BDC_GF_W+:BDC_GF_W];
+      wire [BDC_GF_W-1:0] bdc_x2_s8_k = bdc_gf_sq(bdc_x_s8_k);
+      wire [BDC_GF_W-1:0] bdc_mirror_s8_k = BDC_POS_LAST - bdc_j_s8_k;
 
+      // Own powers by multiplication, the cross position by its table
       always @(posedge clk) begin
-        bdc_j3_s9[k*BDC_GF_W+:BDC_GF_W]     <= bdc_log_add(bdc_log_x2(bdc_j_s8_k), bdc_j_s8_k);
-        bdc_j5_s9[k*BDC_GF_W+:BDC_GF_W]     <= bdc_log_add(bdc_log_x4(bdc_j_s8_k), bdc_j_s8_k);
-        bdc_mirror_s9[k*BDC_GF_W+:BDC_GF_W] <= BDC_POS_LAST - bdc_j_s8_k;
+        bdc_x3_s9[k*BDC_GF_W+:BDC_GF_W]     <= bdc_gf_mul(bdc_x2_s8_k, bdc_x_s8_k);
+        bdc_x5_s9[k*BDC_GF_W+:BDC_GF_W]     <= bdc_gf_mul(bdc_gf_sq(bdc_x2_s8_k), bdc_x_s8_k);
+        bdc_mirror_s9[k*BDC_GF_W+:BDC_GF_W] <= bdc_mirror_s8_k;
+        bdc_cross1_s9[k*BDC_GF_W+:BDC_GF_W] <= sx_gf_exp(bdc_mirror_s8_k);
       end
     end
   endgenerate
@@ -259,11 +263,9 @@ module sx_bdc_pos #(
 
   reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_col_s10;
   reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_x_s10;
-  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_j3_s10;
-  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_j5_s10;
-  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_mirror_s10;
-  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_mirror3_s10;
-  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_mirror5_s10;
+  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_x3_s10;
+  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_x5_s10;
+  reg [ BDC_SLOTS*BDC_GF_W-1:0] bdc_cross1_s10;
   reg [BDC_SLOTS*BDC_RES_W-1:0] bdc_own_res_s10;
   reg [BDC_SLOTS*BDC_RES_W-1:0] bdc_cross_res_s10;
   reg [          BDC_CNT_W-1:0] bdc_cnt_s10;
@@ -279,9 +281,10 @@ module sx_bdc_pos #(
       wire [BDC_SLOTS-1:0] bdc_pick_s9_k;
       wire [ BDC_GF_W-1:0] bdc_x_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_x_s9);
       wire [ BDC_GF_W-1:0] bdc_j_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_j_s9);
-      wire [ BDC_GF_W-1:0] bdc_j3_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_j3_s9);
-      wire [ BDC_GF_W-1:0] bdc_j5_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_j5_s9);
+      wire [ BDC_GF_W-1:0] bdc_x3_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_x3_s9);
+      wire [ BDC_GF_W-1:0] bdc_x5_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_x5_s9);
       wire [ BDC_GF_W-1:0] bdc_mirror_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_mirror_s9);
+      wire [ BDC_GF_W-1:0] bdc_cross1_s9_k = bdc_pick_gf(bdc_pick_s9_k, bdc_cross1_s9);
       wire [BDC_RES_W-1:0] bdc_own_res_s9_k = bdc_pick_res(bdc_pick_s9_k, bdc_own_res_s9);
       wire [BDC_RES_W-1:0] bdc_cross_res_s9_k = bdc_pick_res(bdc_pick_s9_k, bdc_cross_res_s9);
 
@@ -289,15 +292,12 @@ module sx_bdc_pos #(
       assign bdc_pick_s9_k[1] = (bdc_rank_s9[BDC_RANK_W+:BDC_RANK_W] == k);
       assign bdc_pick_s9_k[2] = (bdc_rank_s9[2*BDC_RANK_W+:BDC_RANK_W] == k);
 
-      // 3(1019 - j) = 1011 - 3j and 5(1019 - j) = 1003 - 5j, modulo 1023
       always @(posedge clk) begin
         bdc_col_s10[k*BDC_GF_W+:BDC_GF_W]         <= bdc_code_s9 ? bdc_mirror_s9_k : bdc_j_s9_k;
         bdc_x_s10[k*BDC_GF_W+:BDC_GF_W]           <= bdc_x_s9_k;
-        bdc_j3_s10[k*BDC_GF_W+:BDC_GF_W]          <= bdc_j3_s9_k;
-        bdc_j5_s10[k*BDC_GF_W+:BDC_GF_W]          <= bdc_j5_s9_k;
-        bdc_mirror_s10[k*BDC_GF_W+:BDC_GF_W]      <= bdc_mirror_s9_k;
-        bdc_mirror3_s10[k*BDC_GF_W+:BDC_GF_W]     <= bdc_log_sub(BDC_MIRROR3, bdc_j3_s9_k);
-        bdc_mirror5_s10[k*BDC_GF_W+:BDC_GF_W]     <= bdc_log_sub(BDC_MIRROR5, bdc_j5_s9_k);
+        bdc_x3_s10[k*BDC_GF_W+:BDC_GF_W]          <= bdc_x3_s9_k;
+        bdc_x5_s10[k*BDC_GF_W+:BDC_GF_W]          <= bdc_x5_s9_k;
+        bdc_cross1_s10[k*BDC_GF_W+:BDC_GF_W]      <= bdc_cross1_s9_k;
         bdc_own_res_s10[k*BDC_RES_W+:BDC_RES_W]   <= bdc_own_res_s9_k;
         bdc_cross_res_s10[k*BDC_RES_W+:BDC_RES_W] <= bdc_cross_res_s9_k;
       end
@@ -322,11 +322,15 @@ module sx_bdc_pos #(
 
   generate
     for (k = 0; k < BDC_SLOTS; k = k + 1) begin : g_contrib
-      wire [BDC_GF_W-1:0] bdc_own_s3_s10_k = sx_gf_exp(bdc_j3_s10[k*BDC_GF_W+:BDC_GF_W]);
-      wire [BDC_GF_W-1:0] bdc_own_s5_s10_k = sx_gf_exp(bdc_j5_s10[k*BDC_GF_W+:BDC_GF_W]);
-      wire [BDC_GF_W-1:0] bdc_cross_s1_s10_k = sx_gf_exp(bdc_mirror_s10[k*BDC_GF_W+:BDC_GF_W]);
-      wire [BDC_GF_W-1:0] bdc_cross_s3_s10_k = sx_gf_exp(bdc_mirror3_s10[k*BDC_GF_W+:BDC_GF_W]);
-      wire [BDC_GF_W-1:0] bdc_cross_s5_s10_k = sx_gf_exp(bdc_mirror5_s10[k*BDC_GF_W+:BDC_GF_W]);
+      // The cross position 1019 - j gives alpha^(3(1019 - j)) and
+      // alpha^(5(1019 - j)) as the cube and fifth power of its own value.
+      wire [BDC_GF_W-1:0] bdc_own_s3_s10_k = bdc_x3_s10[k*BDC_GF_W+:BDC_GF_W];
+      wire [BDC_GF_W-1:0] bdc_own_s5_s10_k = bdc_x5_s10[k*BDC_GF_W+:BDC_GF_W];
+      wire [BDC_GF_W-1:0] bdc_cross_s1_s10_k = bdc_cross1_s10[k*BDC_GF_W+:BDC_GF_W];
+      wire [BDC_GF_W-1:0] bdc_cross_sq_s10_k = bdc_gf_sq(bdc_cross_s1_s10_k);
+      wire [BDC_GF_W-1:0] bdc_cross_s3_s10_k = bdc_gf_mul(bdc_cross_sq_s10_k, bdc_cross_s1_s10_k);
+      wire [BDC_GF_W-1:0] bdc_cross_s5_s10_k =
+          bdc_gf_mul(bdc_gf_sq(bdc_cross_sq_s10_k), bdc_cross_s1_s10_k);
 
       always @(posedge clk) begin
         bdc_own_s11[k*SX_SYN_W+:SX_SYN_W] <= {
