@@ -181,6 +181,11 @@ sx_bdc_pos  8 to 12  positions, residue check, column ranking, contribution
                      words, output registers
 ==========  =======  =========================================================
 
+sx_bdc_pos takes the logarithm of each locator X for its column j and one
+antilog for the value Y of the mirrored column 1019 − j. The S3 and S5
+parts of the contribution words are then X^3, X^5, Y^3 and Y^5, formed by
+multiplication in GF(2^10), so each slot holds two tables.
+
 The signals between the leaves are given in the following table. Each is
 driven by a register of sx_bdc_loc and registered again in sx_bdc_pos after
 at most one table look-up, so the split adds no cycle and SX_BDC_LAT stays

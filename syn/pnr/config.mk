@@ -43,7 +43,7 @@ SX_MACROS = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64 \
 export ADDITIONAL_LEFS = $(foreach m,$(SX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $($(PNR_UNIT)_HALO),2 2)
 
 # -----------------------------------------------------------------------------
 # Corners
