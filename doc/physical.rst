@@ -12,13 +12,40 @@ routing to a final timing run on extracted parasitics. A unit passes when
 every signal net is routed, the detailed router reports no violation, and
 no setup or hold slack is negative at the slow (WC) and fast (BC) corners.
 
-Units above about 40,000 cells are laid out as their leaf modules instead
-(sx_syn, sx_ilv, sx_itr, sx_dat, sx_enc and sx_bdc). The line interface
-sx_lif_top is laid out as its units for the same reason (section 7.4). sx_syn and sx_ilv
-came below that size when their 32-word RAMs moved to register files, but
-no whole layout of either has been tried. The whole design is timed
-separately by linking the synthesized unit netlists under sx_top
-(section 6).
+sx_top holds about 1.1 million cells, far above the 40,000 of a whole
+layout, so it is laid out unit by unit. Each unit is laid out whole or as
+its leaf modules, once for each parameter variant that sx_top
+instantiates, as listed below. The cell counts are those of ``make synth``
+(section 6.3), and a leaf laid out once stands for all its instances.
+
+=============  =========  ====================================================
+Unit           Cells      Laid out as
+=============  =========  ====================================================
+sx_aln_rx      10,671     whole
+sx_aln_tx      453        whole
+sx_csr         3,468      whole
+sx_ilv         32,719     sx_ilv_wr, sx_ilv_rd and sx_ilv_store (two
+                          instances), receive variant (TX 0)
+sx_syn         48,143     sx_syn_lane in its decoder variants sx_syn_lane and
+                          sx_syn_lane_slp (16 instances each)
+sx_itr         410,765    sx_itr_scan, sx_itr_map, sx_itr_adm, sx_itr_xq,
+                          sx_itr_sched, and sx_bdc_loc and sx_bdc_pos for
+                          each of the DEC_ENGINES decoder engines
+sx_dat         502,046    sx_dat_ptr, sx_dat_fq, sx_dat_bank and sx_dat_dly
+sx_enc         88,372     sx_enc_mux, sx_enc_par, sx_enc_buf, sx_enc_solve,
+                          the encoder variants sx_ilv_wr_tx and sx_ilv_rd_tx
+                          of the interleaver leaves with one sx_ilv_store,
+                          and sx_syn_lane_enc and sx_syn_lane_enc_slp
+=============  =========  ====================================================
+
+sx_ilv, sx_bdc, sx_rxc and sx_top hold no logic of their own beyond the
+wiring of their units, except the reset synchronizer of sx_top. sx_syn,
+sx_itr, sx_dat and sx_enc hold logic outside their leaves, which is in no
+layout (section 5). sx_ilv is below 40,000 cells, but its whole layout
+failed twice (section 5), so it is covered by its leaves. The line
+interface sx_lif_top is laid out as its units for the same reason as
+sx_top (section 7.4). The whole design is timed separately by linking the
+synthesized unit netlists under sx_top (section 6).
 
 2 Flow
 ======
@@ -26,17 +53,27 @@ separately by linking the synthesized unit netlists under sx_top
 ``make pnr`` runs ``syn/pnr/run.sh``, which calls the stock flow
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk``) once per
 unit, each in its own folder ``build/pnr/<unit>/`` (WORK_HOME), and then
-``syn/pnr/check.py``. ``PNR_UNITS`` selects a subset and ``PNR_JOBS=2``
-runs two units side by side. The name ``lif`` stands for the six line
-interface units in ``PNR_UNITS`` and in the arguments of the check. The
-check reads the flow's reports and fails when a report or a line in it is
-missing or does not parse, so a unit that did not finish is a failure,
+``syn/pnr/check.py``. Without ``PNR_UNITS`` it lays out the 27 layout
+units of sx_top (SX_TOP_UNITS in ``syn/pnr/units.mk``, the table of
+section 1) and the six line interface units. ``PNR_UNITS`` selects a
+subset, and the name ``lif`` stands for the six line interface units
+there and in the arguments of the check.
+
+The check reads the flow's reports and fails when a report or a line in it
+is missing or does not parse, so a unit that did not finish is a failure,
 never a blank row. It also fails on an unrouted net, a router violation
 or a negative setup or hold slack at either corner.
 
-Without ``PNR_UNITS`` the flow lays out every unit and leaf of section 4
-and the six line interface units. The units of section 5 are left out, so
-the target passes only while every listed layout does.
+Units run side by side, largest first, while the sum of their peak memory
+as listed in ``syn/pnr/units.mk`` (MEM) stays within three quarters of the
+memory available at the start (``PNR_MEM_GB`` overrides it), and no more
+at once than the cores divided by ``NUM_CORES`` (``PNR_JOBS`` overrides
+it). A unit whose listed memory is above the budget runs alone.
+
+``make pnr`` has not been run whole on this tree. Every row of section 4
+comes from ``make pnr PNR_UNITS=<unit>``, one or a few units at a time,
+and the target fails on sx_enc_buf, sx_ilv_rd and sx_ilv_rd_tx, which
+have no finished layout (section 5).
 
 The settings shared by every unit are listed below. The units, their file
 lists, their core utilization and, where it is not ``sx.sdc``, their
@@ -57,23 +94,27 @@ BC libraries              FF NLDM cells and the macro libraries
 Macros                    fakeram7_64x256, fakeram7_256x256,
                           fakeregfile_128x64, fakeregfile_64x64,
                           fakeregfile_32x46
-Macro halo                MACRO_PLACE_HALO = 2 2
+Macro halo                MACRO_PLACE_HALO = 2 2, 5 2 in sx_enc_par
+                          (HALO)
 Empty GDS cells           GDS_ALLOW_EMPTY = fake.*
 Core                      aspect ratio 1, margin 2 um, utilization per unit
 Placement density         flow default plus PLACE_DENSITY_LB_ADDON = 0.10
-Cores                     NUM_CORES = 3 by default, 2 in the runs
-                          with clock uncertainty (section 4.1)
+Cores                     NUM_CORES = 3 by default, 2 or 3 in the runs
+                          of section 4.1
 Final report hook         ``syn/pnr/corners.tcl`` (POST_FINAL_REPORT_TCL)
-Buffer limit              BUFFER_PERCENT = 100 in sx_ilv and in every
-                          unit with a hold repair target, passed to
+Buffer limit              BUFFER_PERCENT = 100 in sx_ilv, sx_ilv_store
+                          and every unit with a hold repair target,
+                          passed to
                           repair_timing as
                           -max_buffer_percent by ``syn/pnr/buffers.tcl``
                           (PRE_CTS_TCL and PRE_GLOBAL_ROUTE_TCL), flow
                           default 20 elsewhere
 Hold repair target        HOLD_MARGIN = 20 ps in the four sx_syn_lane
                           variants, sx_aln_tx, sx_aln_rx, sx_csr,
-                          sx_ilv_wr, sx_itr_adm, sx_itr_xq, sx_lif_dsk
-                          and sx_lif_rxm, passed to the flow as
+                          sx_ilv_wr, sx_ilv_wr_tx, sx_ilv_store,
+                          sx_itr_adm, sx_itr_xq, sx_enc_par,
+                          sx_enc_solve, sx_lif_dsk and sx_lif_rxm,
+                          passed to the flow as
                           HOLD_SLACK_MARGIN, flow default 0 elsewhere
 ========================  ===================================================
 
@@ -81,22 +122,29 @@ Hold repair at the data pins of the fakeregfile_32x46 macros needs
 more buffers than the flow allows by default. The macros ask for 50 ps of
 hold, and their write data and address come straight from flops. The
 sx_ilv_store leaf stopped at the default limit (RSZ-0060 after 1,473
-buffers) with −71 ps of hold slack left at BC. sx_ilv, which contains
-64 of these macros, therefore raises the limit to the instance count, so
-hold repair can add the buffers it needs. The limit applies in the clock
-tree and global routing stages, where the flow repairs hold.
+buffers) with −71 ps of hold slack left at BC, and sx_enc_par after 3,691
+buffers. These leaves and sx_ilv therefore raise the limit to the
+instance count, so hold repair can add the buffers it needs. The limit
+applies in the clock tree and global routing stages, where the flow
+repairs hold. It cannot be set above 100 %, so ``syn/pnr/buffers.tcl``
+runs a repair that reaches it once more on the grown design, where the
+limit counts the buffers already placed. sx_ilv_store with its +20 ps
+target stopped at the limit after 7,359 buffers without that second
+repair.
 
 Hold repair works on the parasitics estimated from placement and global
 routing, and the slack after extraction of the detailed routes can fall
 a few picoseconds below what the repair reached. sx_lif_dsk ended at
 −11.4 ps and sx_syn_lane at −1.5 ps of hold slack at BC this way, both at
 the data pins of their register files. With the clock uncertainties of
-section 3, sx_aln_tx, sx_ilv_wr and sx_lif_rxm ended between −0.3 and
-−1.4 ps at WC at a data input port. These units therefore repair hold to
+section 3, sx_aln_tx, sx_ilv_wr, sx_lif_rxm and sx_enc_solve ended
+between −0.2 and −1.4 ps at WC at a data input port, and sx_ilv_store at
+−10.3 ps at its write address ports. These units therefore repair hold to
 +20 ps, which leaves room for that drift without lowering any check. The
 target is positive, so it only adds hold buffers. sx_aln_rx, sx_csr,
-sx_itr_adm and sx_itr_xq, which also have many data ports, took the same
-target before their first run with the uncertainties. Every unit with the
+sx_itr_adm, sx_itr_xq, sx_ilv_wr_tx and sx_enc_par, which also have many
+data ports, took the same target before their first run with the
+uncertainties. Every unit with the
 target also needs the buffer limit raised, because the 20 % default
 stopped the repair of sx_lif_dsk at the clock tree stage (RSZ-0060 after
 858 buffers).
@@ -181,13 +229,16 @@ the flow but not filler cells.
 The units below were laid out with the clock uncertainties of section 3
 and with rst_n timed as data, so their slacks include the recovery and
 removal checks of every flop with an asynchronous reset. Only these rows
-sign off the constraints of this tree. Each run had two cores, beside one
-other layout and other work on the machine. sx_itr_adm, sx_itr_xq,
-sx_itr_sched and sx_dat_fq were laid out on the RTL with the queue sizes
-and drain of this tree. The others ran on earlier RTL, and the changes
-since then touched no file of theirs except the shared parameter include,
-whose changed values none of them reads, so their rows hold for the RTL of
-this tree.
+sign off the constraints of this tree. The rows from sx_ilv_wr_tx on were
+laid out on the RTL and settings of this tree with two or three cores,
+beside up to three other layouts or the synthesis runs.
+The rows above them had two cores each, beside one other layout and other
+work on the machine. sx_itr_adm, sx_itr_xq, sx_itr_sched and sx_dat_fq
+were laid out on the RTL with the queue sizes and drain of this tree. The
+others ran on earlier RTL, and the changes since then touched no file of
+theirs except the shared parameter include, whose changed values none of
+them reads, so their rows hold for the RTL of this tree. The settings
+added since then (the per-unit halo and memory) do not change theirs.
 
 ===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 Unit or leaf         Cells   Macros  Area   Util  WC       WC    BC       BC    Nets    DRC  Time   Mem
@@ -211,6 +262,12 @@ sx_itr_adm           17,754  0       2,260  47.5  503.6    26.7  1,018.8  15.2  
 sx_dat_fq            12,166  0       1,315  39.5  370.3    9.9   929.6    5.6   11,843  0    78.3   4.5
 sx_itr_xq            21,384  0       2,319  25.7  225.7    20.9  876.3    14.8  20,661  0    79.9   8.4
 sx_aln_rx            14,221  4       2,685  37.0  228.2    35.1  1,035.9  18.9  13,603  0    32.0   5.4
+sx_ilv_wr_tx         5,573   0       571.0  50.5  559.4    33.9  1,041.0  19.7  5,507   0    19.6   2.5
+sx_enc_solve         20,839  0       3,540  43.9  792.0    30.4  1,112.9  17.1  20,521  0    63.9   8.6
+sx_bdc_pos           19,542  0       2,217  29.8  463.3    1.1   958.7    5.0   18,427  0    67.5   7.6
+sx_enc_par           31,954  48      7,729  31.2  542.9    51.2  898.9    9.2   24,850  0    76.5   11.8
+sx_bdc_loc           24,182  0       2,570  24.5  691.5    8.5   1,101.5  6.0   22,667  0    86.7   9.6
+sx_ilv_store         16,139  32      4,822  37.1  984.6    28.8  1,085.7  11.6  16,647  0    64.1   7.1
 ===================  ======  ======  =====  ====  =======  ====  =======  ====  ======  ===  =====  ====
 
 The worst removal and recovery slacks of ``6_finish.rpt``, at WC unless
@@ -238,7 +295,26 @@ sx_itr_adm           +28.7 (BC)    +1,271.7       2,534
 sx_dat_fq            +5.6 (BC)     +1,293.0       0
 sx_itr_xq            +14.8 (BC)    +1,153.7       0
 sx_aln_rx            +25.1 (BC)    +1,019.6       203
+sx_ilv_wr_tx         +21.3 (BC)    +1,211.3       511
+sx_enc_solve         +20.8 (BC)    +1,105.1       1,683
+sx_bdc_pos           +9.3 (BC)     +1,409.4       47
+sx_enc_par           +82.7 (BC)    +1,287.1       11,282
+sx_bdc_loc           +13.0         +1,406.2       54
+sx_ilv_store         +33.2 (BC)    +1,165.2       8,814
 ===================  ============  =============  ============
+
+sx_bdc_loc and sx_enc_par route with the settings of section 2 and
+``syn/pnr/units.mk`` (25 % utilization for sx_bdc_loc, 25 % and a 5 µm
+horizontal halo for sx_enc_par). The first detailed-routing pass of
+sx_bdc_loc ends with about 10,000 violations, mostly end-of-line keep-out
+on M2 at the pins of its table logic, and the router clears them in
+further passes. Its time and memory are those of the run from detailed
+routing on, which was resumed from the global routing of an earlier run
+with the same settings after that run was stopped for memory. The stages
+before it took about 17 minutes. The time of sx_ilv_store is likewise that
+of the run from the clock tree stage on, resumed from the placement of an
+earlier run whose hold repair stopped at the buffer limit (section 2).
+Synthesis and placement took about 3 minutes.
 
 The tightest figures are the BC hold slack of sx_dat_bank at +0.5 ps and
 the removal check of sx_itr_map at +2.5 ps, which is also its worst WC
@@ -273,42 +349,20 @@ sx_syn_lane_enc_slp   1     1     encoder remainder lanes 16 to 31
 
 Every variant has DEPTH 32 and ADDR_W 5, from the 512 rows of sx_syn.
 
-4.2 Earlier runs without uncertainty
-------------------------------------
-
-The rows below were measured before the uncertainties of section 3 were
-set. Their setup slacks hold no margin for clock jitter and their hold
-slacks none for clock tree variation, so they do not sign off the
-constraints of this tree. They are kept until each unit is laid out again.
-The last column says whether rst_n was timed as data.
-
-============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-Unit or leaf  Cells   Macros  Area   Util  WC     WC    BC       BC    Nets    DRC  Time   Mem   Reset
-                              (µm²)  (%)   setup  hold  setup    hold  routed       (min)  (GB)  timed
-============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-sx_enc_solve  19,162  0       3,414  42.4  848.7  9.0   1,178.8  13.0  18,847  0    47.1   8.1   yes
-============  ======  ======  =====  ====  =====  ====  =======  ====  ======  ===  =====  ====  =====
-
-The worst removal and recovery slacks of these runs (WC unless marked) and
-their hold buffers are listed below.
-
-============  ============  =============  ============
-Unit or leaf  Removal (ps)  Recovery (ps)  Hold buffers
-============  ============  =============  ============
-sx_enc_solve  +9.0          +1,128.9       0
-============  ============  =============  ============
-
-sx_enc_solve, which needs 8.1 GB and runs alone, was not laid out again
-for time.
+4.2 Leaf parameters
+-------------------
 
 Each leaf was laid out with the parameter values that its parent
 instantiates at the default ITERATIONS 4 and DEC_ENGINES 4. For every leaf
 but sx_syn_lane these are its module defaults (sx_dat_dly with DELAY 4,793
 and WIDTH 3, for example), and the four sx_syn_lane variants take theirs
-from ``syn/pnr/units.mk``. sx_ilv_wr was laid out as the receive instance
-(TX 0). The macros of sx_aln_rx and sx_dat_dly are fakeregfile_128x64
-tiles, the macro of sx_dat_bank is one fakeram7_64x256, and the two of
-each sx_syn_lane variant are fakeregfile_32x46.
+from ``syn/pnr/units.mk``. sx_ilv_wr and sx_ilv_rd are laid out as the
+receive instance (TX 0), and sx_ilv_wr_tx and sx_ilv_rd_tx as the encoder
+instance (TX 1). The macros of sx_aln_rx and sx_dat_dly are
+fakeregfile_128x64 tiles, the macro of sx_dat_bank is one
+fakeram7_64x256, sx_enc_buf holds 16 fakeram7_256x256, and sx_ilv_store
+(32), sx_enc_par (48) and each sx_syn_lane variant (2) hold
+fakeregfile_32x46.
 
 The admission, bank FIFO and flip queue leaves grow with DEC_ENGINES (the
 queue sizes of microarchitecture, section 7), and only their DEC_ENGINES 4
@@ -326,111 +380,68 @@ sx_itr_xq   LANES 24, DEPTH 27, PUSH_MAX 12          34,782  +912
 sx_dat_fq   NF 24, DEPTH 26                          22,991  +248
 ==========  =======================================  ======  ========
 
-5 Units not laid out
-====================
+5 Logic outside the layouts
+===========================
 
-The units and leaves below have no passing layout. Where the leaves of a
-whole unit passed, they cover the unit's logic inside them, but the logic
-that a unit holds outside its leaves is in no layout (last row).
+The items below are in no passing layout of ``make pnr``.
 
 ==================  ==========  ===============================================
-Unit or leaf        Cells       Reason
+Item                Cells       Reason
 ==================  ==========  ===============================================
-sx_syn, whole       48,143      not run. Its four lane variants are
-                                laid out in section 4, and the rest of
-                                sx_syn is 32 instances of them with their
-                                port wiring and the segment decode.
-sx_ilv, whole       32,719      first run at 30 % utilization stopped by
-                                global routing overflow (GRT-0116, 139
-                                overflowing edges of 5.4 M, at the read
-                                data pins of the register files), after
-                                hold repair had met hold at the clock tree
-                                stage with 6,842 buffers. WC setup slack
-                                +883 ps after the clock tree, 52,389
-                                instances, 2.7 h, 1.9 GB. A second run at
-                                20 % did not finish. After these two
-                                attempts it is not run again. Its leaf
-                                sx_ilv_wr passed.
-sx_itr, whole       363,099     larger than what routes on this machine.
-                                Its leaves are listed in section 4 and its
-                                four sx_bdc engines below.
-sx_dat, whole       429,751     larger than what routes on this machine.
-                                Its four leaves passed (section 4).
-sx_enc, whole       88,372      not run. Its leaves sx_enc_mux and
-                                sx_enc_solve passed, and its sx_syn lanes
-                                are the encoder variants of sx_syn_lane.
-sx_ilv_wr, TX 1     not         not run. The encoder instance of the
-                    counted     leaf leaves out the FEC word handling of
-                                the receive instance (TX 0) that section 4
-                                lists.
-sx_bdc, whole       50,713      needs about 18 GB, so it is laid out as
-                                its leaves sx_bdc_loc and sx_bdc_pos
-sx_bdc_loc          24,777      two runs, both without a result, and not
-                                repeated on this tree for lack of time. The
-                                first was killed for memory at 80 % of the
-                                first detailed-routing pass (7.3 GB), the
-                                second was stopped for lack of time in that
-                                pass (8.1 GB, 9,003 violations at 50 %).
-                                After global routing the WC setup slack
-                                was +738 ps.
-sx_bdc_pos          45,338      one run, stopped for lack of time at 60 %
-                                of the first detailed-routing pass (10.7
-                                GB, 9,383 violations). After global
-                                routing the WC setup slack was +524 ps. Not
-                                repeated, because it needs more memory
-                                than the 11 GB that the layouts of this
-                                tree were given.
-sx_ilv_store        2,048       clock tree stage stopped by the flow's
-                                limit on hold buffers (RSZ-0060) after
-                                1,473 buffers, with −71 ps of hold slack
-                                left at the data pins of its 32
-                                fakeregfile_32x46 macros. One run.
-sx_ilv_rd           21,159      killed for memory in detailed routing,
-                                at 6.3 GB on the shared machine. One run.
-sx_enc_par          10,609      two runs on this tree. The first was
-                                stopped at 60 % of the first
-                                detailed-routing pass (2,121 violations,
-                                6.9 GB) because the shared machine ran out
-                                of memory. The second, with two cores,
-                                ended that pass with 2,842 violations and
-                                was ended by a termination signal at 30 %
-                                of the second pass (2,434 violations),
-                                after 2 h 59 min at a peak of 8.3 GB. After
-                                global routing both had 13,005 instances
-                                with 48 fakeregfile_32x46 macros, a worst
-                                setup slack of +560.7 ps and −4.1 ps of
-                                hold slack. Hold repair placed 1,648
-                                buffers at the clock tree stage and 242 at
-                                global routing, within the default limit.
-sx_enc_buf          21,917      two runs on this tree. The first, at 30 %
-                                utilization, stopped in the clock tree
-                                stage when detailed placement found no
-                                site for four of its 20 hold buffers
-                                (DPL-0036). The second, at 20 %, passed
-                                the clock tree stage with a worst WC setup
-                                slack of +46.1 ps and a clock skew of 569
-                                ps at the macros, and global routing
-                                ended without overflow after 30 minutes.
-                                It was stopped in the repair that follows
-                                global routing, for lack of time, so
-                                detailed routing and the final timing were
-                                not reached.
+sx_enc_buf          44,223      three runs without a result, the last with
+                    after the   the settings of this tree. At 30 %
+                    clock tree  utilization detailed placement found no
+                                site for four hold buffers (DPL-0036).
+                                At 20 % the clock tree
+                                stage ended at +15.8 ps of WC setup slack
+                                and +0.03 ps of hold slack, with 1,634 hold
+                                buffers and 624 ps of clock skew at the 16
+                                fakeram7_256x256 macros, and global routing
+                                ended without overflow. The repair that
+                                follows global routing had reached 2,000 of
+                                32,167 nets after 40 minutes, and the run
+                                was stopped for time after 1 h 40 min.
+                                ``make pnr`` fails on this unit.
+sx_ilv_rd and       22,653 and  one run each on this tree, at 40 %
+sx_ilv_rd_tx        21,439      utilization, stopped for time in detailed
+                    after       routing. After global routing, without
+                    global      overflow, the worst WC setup slack was
+                    routing     +794 ps and +812 ps and the hold slack
+                                +12.2 ps and +9.4 ps, with 27 % of the
+                                routing resources used (46 % on M2). The
+                                detailed-routing passes of sx_ilv_rd ended
+                                at 5,962, 1,264 and 858 violations, and
+                                those of sx_ilv_rd_tx at 16,804 and 7,499,
+                                when both were stopped after about 80
+                                minutes of routing. Each was stopped once
+                                before by the kernel for memory beside
+                                other layouts. ``make pnr`` fails on both.
+sx_ilv, whole       32,719      two runs on an earlier tree, not repeated on
+                                this one. The first, at 30 % utilization,
+                                stopped in global routing with overflow
+                                (GRT-0116, 139 overflowing edges of 5.4 M, at
+                                the read data pins of the register files),
+                                after hold repair had met hold at the clock
+                                tree stage with 6,842 buffers. The second, at
+                                20 %, did not finish. sx_ilv holds no logic
+                                of its own and is covered by its leaves,
+                                but the paths between them are timed only
+                                against the port budgets of section 3.
 Own logic of        not         in no layout. This is the logic of sx_dat
-sx_dat, sx_itr      counted     outside its leaves (the flip lanes and the
-and sx_enc                      routing from 32 queues to 96 macros), of
+sx_syn, sx_itr,     counted     outside its leaves (the flip lanes and the
+sx_dat and sx_enc               routing from 32 queues to 96 macros), of
                                 sx_itr (the ownership pipe and the
-                                write-back muxing) and of sx_enc outside
-                                its leaves. It is covered only by the
-                                linked timing of section 6, with no wire,
-                                no clock tree and setup only.
+                                write-back muxing), of sx_syn (the segment
+                                decode and the done flags) and of sx_enc
+                                outside its leaves. A layout of it needs the
+                                leaves as abstracts in a hierarchical flow,
+                                which has not been set up. It is covered
+                                only by the linked timing of section 6, with
+                                no wire, no clock tree and setup only.
 ==================  ==========  ===============================================
 
-The cell counts of the whole units are as mapped by ``make synth`` on this
-tree. The counts of sx_ilv_rd, sx_enc_par and sx_enc_buf are
-generic gate counts from Yosys before mapping, used only to order the
-runs. The counts of sx_ilv_store, sx_bdc_loc and sx_bdc_pos are those of
-their layout synthesis. The line interface units are listed in
-section 7.4.
+The cell count of sx_ilv is as mapped by ``make synth``. The line
+interface units are listed in section 7.4.
 
 6 Whole-design timing
 =====================
@@ -455,7 +466,8 @@ is still repaired, so that both linked runs have every netlist.
 
 The figures of sections 6.1 and 6.3 were measured by ``make synth`` on the
 RTL of this tree with the clock uncertainties of section 3, so every setup
-check holds 50 ps of margin.
+check holds 50 ps of margin. The run took 53 min 20 s (6,700 s CPU) beside
+three layouts.
 
 The worst setup slack at the endpoints of each unit instance is listed
 below for both runs, with the start point of that path. Cells are those of
@@ -466,26 +478,23 @@ Instance       Cells,     As       Start point as mapped     Cells,     Repaired
                as mapped  mapped                             repaired   (ps)
                           (ps)
 =============  =========  =======  ========================  =========  ========  ====================
-u_rxc.u_itr    484,459    +65      inside u_rxc.u_itr        499,626    +712      inside u_rxc.u_itr
 u_rxc.u_syn    48,143     +157     itr_set of u_rxc.u_itr    49,068     +1,071    inside u_rxc.u_syn
 u_aln_rx       10,671     +253     inside u_aln_rx           10,922     +588      inside u_aln_rx
+u_rxc.u_itr    410,765    +255     inside u_rxc.u_itr        422,452    +728      inside u_rxc.u_itr
 u_rxc.u_dat    502,046    +311     inside u_rxc.u_dat        523,584    +645      inside u_rxc.u_dat
-u_rxc.u_ilv    32,719     +407     valid flop of u_aln_rx    34,054     +992      inside u_rxc.u_ilv
+u_rxc.u_ilv    32,719     +404     valid flop of u_aln_rx    34,054     +992      inside u_rxc.u_ilv
 u_csr          3,468      +559     inside u_csr              3,532      +559      inside u_csr
 u_enc          88,372     +698     inside u_enc              91,791     +526      inside u_enc
 u_aln_tx       453        +1,169   input sys_tx_valid        454        +1,169    input sys_tx_valid
 top glue       15                                            15
-total          1,170,346  +65                                1,213,046  +526
+total          1,096,652  +157                               1,135,872  +526
 =============  =========  =======  ========================  =========  ========  ====================
 
 No data pin has negative setup slack in either run. As mapped, the worst
-path lies inside u_rxc.u_itr. It starts at a flop with an asynchronous
-reset whose unbuffered output takes 942 ps, ahead of about 810 ps of logic,
-and repair_design buffers it. The next starts at a flop of u_rxc.u_itr
-whose output itr_set is driven by an INVx1 into 256 unbuffered input pins
-of u_rxc.u_syn (its syn_set). The valid output flop of u_aln_rx
-(aln_rx_valid) reaches u_rxc.u_ilv at +407 ps. The other worst paths lie
-inside one unit.
+path starts at a flop of u_rxc.u_itr whose output itr_set is driven by an
+INVx1 into 256 unbuffered input pins of u_rxc.u_syn (its syn_set). The
+valid output flop of u_aln_rx (aln_rx_valid) reaches u_rxc.u_ilv at
++404 ps. The other worst paths lie inside one unit.
 
 After repair_design every worst path lies inside its unit, except the chip
 input of u_aln_tx, and equals the unit's own repaired figure of section
@@ -536,8 +545,8 @@ buffers the reset (section 3).
 -----------------------
 
 The unit netlists were synthesized by ``syn/synth.sh`` and repaired by
-``syn/repair.sh`` as ``make synth`` runs them, two units at a time
-(SYNTH_JOBS=2). Their results are listed below. The slacks are those of
+``syn/repair.sh`` as ``make synth`` runs them, four units at a time
+(the default SYNTH_JOBS). Their results are listed below. The slacks are those of
 each unit timed alone with ideal ports. sx_bdc is also synthesized alone
 and is not linked, because sx_itr holds its engines.
 
@@ -551,18 +560,15 @@ sx_aln_rx   10,671 / 10,922     +253       +589
 sx_ilv      32,719 / 34,054     +868       +992
 sx_syn      48,143 / 49,068     +1,044     +1,071
 sx_enc      88,372 / 91,791     +698       +526
-sx_itr      484,459 / 499,626   +65        +712
+sx_itr      410,765 / 422,452   +255       +728
 sx_dat      502,046 / 523,584   +311       +645
-sx_bdc      50,713 / 52,482     +867       +892
+sx_bdc      32,328 / 33,220     +894       +953
 ==========  ==================  =========  ========
 
-The whole of ``make synth`` (the unit runs and both linked runs) took
-42 min 26 s (5,094 s CPU) on the shared machine, beside a layout and
-simulations. The synthesis of sx_itr reached about 7 GB, so it no longer
-runs beside a large layout. The times of single units were not recorded.
-The queues of sx_itr and sx_dat grew by about 107,000 and 71,000 cells as
-mapped with the sizes of this tree, and the as-mapped slack of sx_itr fell
-from +596 ps to +65 ps.
+The synthesis of sx_itr reached about 7 GB. The times of single units
+were not recorded. Each sx_bdc engine holds 18,385 fewer cells as mapped
+than on the earlier tree, because sx_bdc_pos forms its contribution powers
+by multiplication (microarchitecture, section 6).
 
 The flat synthesis of sx_top (``syn/synth.sh sx_top``) was not tried again
 on this tree. Two earlier attempts under an address-space cap of 9 GiB
@@ -878,8 +884,8 @@ same form merged in an sx_itr trial.
 
 The register files are characterized with 50 ps of hold at BC, and the
 224 that hold the syndrome and interleaver RAMs have about 9,900 driven
-input pins. In sx_ilv_store this hold could not be repaired within the
-flow's buffer limit (section 5). Their Liberty does not state the read of
+input pins. sx_ilv_store and sx_enc_par need more hold buffers for it
+than the flow's default limit (section 2). Their Liberty does not state the read of
 a word written at the same edge, which the models and the wrapper test
 take as the old word.
 

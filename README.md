@@ -93,17 +93,19 @@ Sign-off summary:
 * Constraints: 50 ps setup and 20 ps hold uncertainty on clk, 100 ps and
   20 ps on the lane clocks (physical design, section 3).
 * Synthesis: every unit meets 1,875 ps as mapped at the slow corner with
-  the uncertainty, sx_itr +65 ps and sx_dat +311 ps (`make synth`, which
+  the uncertainty, sx_aln_rx +253 ps and sx_itr +255 ps (`make synth`, which
   fails on any negative slack); the queue leaves at the DEC_ENGINES 8
   sizes +111 ps or more (`make synth-e8`).
 * Linked timing: no negative setup slack on data pins of the unit
-  netlists, +65 ps as mapped and +526 ps after repair_design (`make
+  netlists, +157 ps as mapped and +526 ps after repair_design (`make
   synth`).
-* Layout: with the clock uncertainties and rst_n timed as data, 18 decoder
-  units and leaves and 5 of the 6 line interface units pass `make pnr`
+* Layout: sx_top is laid out as 27 units and leaves and sx_lif_top as its
+  six units (physical design, sections 1 and 7.4). With the clock
+  uncertainties and rst_n timed as data, 24 of the 27 and 5 of the 6 pass
   (every net routed, no DRC violation, no negative setup or hold slack at
-  WC and BC); sx_enc_solve and sx_lif_tx passed only without them (known
-  issue 2).
+  WC and BC); sx_enc_buf, sx_ilv_rd and sx_ilv_rd_tx have no finished
+  layout, and sx_lif_tx passed only without the uncertainties (known
+  issues 1 and 2) (`make pnr PNR_UNITS=<unit>`).
 * Proofs: 23 of 23 decoder proofs and 15 of 15 line interface proofs
   (`make formal`).
 * Coverage: decoder 99.78 % of lines (900 of 902), 100 % of branches and
@@ -147,43 +149,36 @@ string constructors of its polynomials).
 
 ## Changelog
 
-### 1.1.3
+### 1.1.4
 
-* `lif-cnt-clear` writes each line interface register while every counter
-  holds a count and reads them all after each write; mutant row l31.
+* `make pnr` lays out every leaf of sx_top and each parameter variant of
+  it, several at a time within the memory present.
+* sx_bdc_pos forms its contribution powers by multiplication (18,385
+  fewer cells per engine). sx_enc_solve, sx_bdc_loc, sx_bdc_pos,
+  sx_enc_par, sx_ilv_store and sx_ilv_wr_tx pass their layouts, with hold
+  repair targets, more hold buffers, wider macro spacing or more room;
+  sx_enc_buf, sx_ilv_rd and sx_ilv_rd_tx do not finish.
+* galois is pinned to 0.4.13.
 
-### 1.1.2
+### Earlier
 
-* The bank FIFO write slots, the bank FIFO and flip queue depths and the
-  half-iteration drain are set per DEC_ENGINES, so that no correction is
-  expected to be refused at BER 1e-3 in a day of line-rate traffic. The
-  earlier sizes refused corrections at DEC_ENGINES 4 and 8.
-* Five superframe cuts that the earlier sizes refused are top-level tests,
-  and the refusals of the first half-iteration are computed exactly.
-
-### 1.1.1
-
-* Admission against the room left after the requests of the cycle
-  before; clock uncertainty in both constraint files; `make synth` and
-  `make synth-lif` fail on a negative slack.
-
-### 1.1
-
-* The four-lane line interface sx_lif_top, with specification, model,
-  channel, tests, proofs, coverage and mutant table.
-
-### 1.0.1 and 1.0
-
-* 1.0.1 and 1.1 are the same tree, and 1.0.1 is the sign-off of the
-  decoder. 1.0 encodes, aligns and decodes end to end at line rate at
-  fixed D and D_enc.
+* 1.1.3: `lif-cnt-clear`, every line interface register written while all
+  counters hold a count; mutant row l31.
+* 1.1.2: queue sizes and drain per DEC_ENGINES, so that no correction is
+  expected to be refused at BER 1e-3 in a day; five cuts that the earlier
+  sizes refused are top-level tests.
+* 1.1.1: admission against the room left after the cycle before; clock
+  uncertainty in both constraint files; synthesis fails on negative slack.
+* 1.1: the four-lane line interface sx_lif_top. 1.0.1 is the same tree and
+  the sign-off of the decoder; 1.0 encodes, aligns and decodes end to end
+  at line rate at fixed D and D_enc.
 
 ## Known issues
 
 Each item is an open gap with its reason; the section named holds the detail.
 
-1. Layout missed after two attempts each: sx_ilv whole, sx_bdc_loc, sx_bdc_pos and sx_enc_par (+561 ps WC setup, −4.1 ps hold after global routing), and sx_enc_buf (placement at 30 % found no site for four hold buffers; at 20 % it routed globally without overflow at +46 ps WC setup after the clock tree and was stopped there for time); sx_ilv_store and sx_ilv_rd have one failed attempt each (physical design, section 5).
-2. sx_enc_solve and sx_lif_tx have no layout with the clock uncertainties, for time (physical design, section 4.2).
+1. `make pnr` fails on three leaves without a finished layout: sx_enc_buf after three runs (at 20 % +15.8 ps WC setup after the clock tree, 624 ps of clock skew at its 16 RAM macros, and the repair after global routing stopped for time at 2,000 of 32,167 nets), and sx_ilv_rd and sx_ilv_rd_tx after one run each (+794 and +812 ps WC setup after global routing, detailed routing stopped for time at 858 and 7,499 violations) (physical design, section 5).
+2. `make pnr` was not run whole on this tree. Each unit was laid out by `make pnr PNR_UNITS=<unit>`, the rows of units untouched since come from earlier trees, and sx_lif_tx has no layout with the clock uncertainties (physical design, sections 4.1 and 7.4).
 3. The linked timing counts no wire load, ideal clocks and no buffers on the nets between units, and the flat synthesis of sx_top was stopped twice for memory and not tried on this tree (physical design, section 6).
 4. `make formal-long` fails: the full-width sx_itr_xq proof was undecided after two 1,200 s attempts on the earlier tree, the 15-lane sx_dat_fq proof at 20 entries was undecided at 2,400 s, and a line interface cover task was stopped (verification and sign-off, section 8.1).
 5. Parts of the three invariants (starting syndromes, decoder contributions, most sx_syn lanes, the sx_dat lane stage) rest on simulation, and planted faults fail only bmc tasks (verification and sign-off, section 8.1).
@@ -198,5 +193,5 @@ Each item is an open gap with its reason; the section named holds the detail.
 14. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 15. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
 16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
-17. The logic of sx_dat, sx_itr and sx_enc outside their leaves is in no layout and is timed only by the linked synthesis run, with no wire, no clock tree and setup only, and the encoder instance of sx_ilv_wr (TX 1) has not been laid out (physical design, section 5).
+17. The logic of sx_syn, sx_itr, sx_dat and sx_enc outside their leaves is in no layout, and sx_ilv, whose whole layout missed twice on an earlier tree, is laid out as its leaves, so the paths between leaves are timed only by the linked synthesis run, with no wire, no clock tree and setup only (physical design, section 5).
 18. Target 4 is computed for the first half-iteration, with miscorrected positions spread over the row as measured; later half-iterations rest on 20,000 simulated superframes (microarchitecture, section 7).
