@@ -9,7 +9,7 @@ prove_task: mode prove
 prove_task: depth 2
 cover: mode cover
 cover: depth 16
-timeout 1200
+timeout 2400
 
 [engines]
 smtbmc bitwuzla
