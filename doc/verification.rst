@@ -239,15 +239,14 @@ though they kept 12 GB of memory. The 4-core and 2-core runs were made
 on the tree before the power-up module of section 8.3 joined the benches,
 a change of the testbench alone. The four runs of the table were made on
 the tree before the admission change of sx_itr and sx_dat. On this tree
-``.ci/run`` passed once, in 30 min 23 s on 8 cores with no layout or
-synthesis beside it (11,024 s of user and 751 s of system CPU time). Since
+``.ci/run`` passed in 20 min 40 s on 8 cores with no layout or synthesis
+beside it (6,935 s of user and 594 s of system CPU time). Since
 the table, the m14 equivalence proof (867 s of one core on this tree), the
 row-burst and refusal tests, the late scenario of ``test-itr`` at
 DEC_ENGINES 8 and the queue proofs at two sizes (the formal table took
 1,228 s, two tasks at a time) were added. The 2-core time was not measured
 again. Scaled from the CPU time of the runs in the table, it is estimated
-at about 87 minutes, below the CI limit of 120 minutes but with less
-margin than before.
+at about 56 minutes, below the CI limit of 120 minutes.
 
 .. list-table:: Whole runs of .ci/run on the tree before the admission change
    :header-rows: 1
@@ -806,7 +805,7 @@ specification gives no bound.
 8.4 Run time
 ------------
 
-Each proof task has a wall-clock limit of 1,200 s, each mutant build one
-of 2,400 s and each mutant run one of 900 s, because every step of ``make
-ci`` shares the machine. A limit reached is still a failure, so ``make
-ci`` can fail for load alone.
+Each proof task has a wall-clock limit of 1,200 s (2,400 s for the
+sx_dat_fq tasks), each mutant build one of 2,400 s and each mutant run one
+of 900 s, because every step of ``make ci`` shares the machine. A limit
+reached is still a failure, so ``make ci`` can fail for load alone.

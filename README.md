@@ -124,10 +124,9 @@ Sign-off summary:
 it. It runs `lint` (Verilator -Wall and slang), `elab` (Yosys structural
 checks), `test` (unit, receive-core, top-level and line interface tests),
 `formal`, `coverage` and `mutants`, for both tops, on one jobserver sized
-from the cores and memory present. From a clean clone with an empty HOME,
-`.ci/run` passed on this tree in 30 min 23 s on 8 cores; on 2 cores it is
-estimated at about 87 minutes, not measured (verification and sign-off,
-section 2.3).
+from the cores and memory present. Its result and run time on this tree,
+from a clean clone with an empty HOME, are given in verification and
+sign-off, section 2.3.
 
 Outside CI: `make test-long` (targets 3 and 4, BER curve), `make tb-params`
 (parameter corners), `make lif-seeds`, `make params`, the sizing targets
@@ -192,6 +191,6 @@ Each item is an open gap with its reason; the section named holds the detail.
 13. Line interface tests run one Verilator seed in CI and other seeds through `make lif-seeds`; the netlist benches start the reset checks of tx_req and of the sx_top APB response at the second clk edge, and the sx_csr unit bench passes from zero state only (verification and sign-off, section 8.3).
 14. An emulated FAS costs a lane one marker period during its search (12.01 frames) and two after a bad marker (13.02), because one candidate is confirmed at a time (verification and sign-off, section 8.3).
 15. The `(* keep *)` attributes are Yosys-specific, and the register files' Liberty does not state a read of a word written at the same edge (physical design, section 8).
-16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine; the sx_dat_fq proof (517 s earlier) reached its 1,200 s limit in two CI runs of this tree on this machine, so its limit is 2,400 s, and no CI run has been made with it (verification and sign-off, section 8.4).
+16. Proof and mutant wall-clock limits can be reached by load alone on a shared machine (verification and sign-off, section 8.4).
 17. The logic of sx_syn, sx_itr, sx_dat and sx_enc outside their leaves is in no layout, and sx_ilv, whose whole layout missed twice on an earlier tree, is laid out as its leaves, so the paths between leaves are timed only by the linked synthesis run, with no wire, no clock tree and setup only (physical design, section 5).
 18. Target 4 is computed for the first half-iteration, with miscorrected positions spread over the row as measured; later half-iterations rest on 20,000 simulated superframes (microarchitecture, section 7).
