@@ -805,7 +805,8 @@ specification gives no bound.
 8.4 Run time
 ------------
 
-Each proof task has a wall-clock limit of 1,200 s (2,400 s for the
-sx_dat_fq tasks), each mutant build one of 2,400 s and each mutant run one
-of 900 s, because every step of ``make ci`` shares the machine. A limit
-reached is still a failure, so ``make ci`` can fail for load alone.
+Each proof task has a wall-clock limit of 1,200 s (1,800 s for the sx_itr
+tasks and 2,400 s for the sx_dat_fq tasks), each mutant build one of
+2,400 s and each mutant run one of 900 s, because every step of ``make
+ci`` shares the machine. A limit reached is still a failure, so ``make
+ci`` can fail for load alone.
